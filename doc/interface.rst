@@ -625,8 +625,8 @@ if legal, become active from the cycle after the boundary cycle. The new
 values govern the frame that starts at that boundary, including its first
 slot's length. A write that completes in the frame boundary cycle itself waits
 for the next frame boundary. While the active ENABLE is 0, every write is
-checked and applied in the cycle after it completes, so the scheduler can be
-set up and enabled with no frame running. Clearing ENABLE takes effect at the
+checked at once and, if legal, becomes active two cycles after it completes,
+so the scheduler can be set up and enabled with no frame running. Clearing ENABLE takes effect at the
 next frame boundary.
 
 11.3 Legality
@@ -634,7 +634,8 @@ next frame boundary.
 
 The shadow set is legal when every rule in the following table holds. An
 illegal set is not applied, the active values stay, and a configuration error
-is raised. It is checked again at every later frame boundary.
+is raised. The set is checked again at every later frame boundary, but the
+error is raised only once for each write that left the set illegal.
 
 ==================================================================  ===========================
 Rule                                                                Reason
@@ -653,7 +654,8 @@ LFSR_SEED /= 0                                                      LFSR does no
 11.4 Errors and interrupt
 -------------------------
 
-Every error sets its bit in ERR_STATUS and increments its counter. Writing 1 to
+Every error sets its bit in ERR_STATUS and increments its counter, two cycles
+after the event at the latest. Writing 1 to
 a bit clears it. A bit set by an error in the cycle of its clearing write
 stays set. irq_o is high while any bit of ERR_STATUS AND ERR_IRQ_EN is set,
 one cycle after the bit changes. The bits are listed in the following table.
