@@ -1,0 +1,106 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, formal, coverage, mutants, synthesis
+# =============================================================================
+
+BUILD     ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+JOBS      ?= 4
+
+export TMPDIR := /tmp
+
+RTL_F    := rtl/rz_files.f
+ASSERT_F := rtl/rz_assert.f
+RTL_SRC  := $(shell cat $(RTL_F) $(ASSERT_F))
+
+BUILDS   := large small formal
+N_large  := 64
+N_small  := 16
+N_formal := 4
+
+VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
+                -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique \
+                -CFLAGS "-O1 -fno-var-tracking" -LDFLAGS -lm
+
+.PHONY: all ci lint elab test test-unit test-top test-sw formal coverage mutants \
+        synth pnr release clean
+
+all: lint elab test
+
+# What continuous integration runs
+ci: lint elab test mutants
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+	@echo "lint: all builds clean"
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall -f rtl/rz_$*.f rtl/lint/waivers.vlt --top-module rz_top
+	$(VERILATOR) --lint-only -Wall -f rtl/rz_$*.f -f $(ASSERT_F) rtl/lint/waivers.vlt --top-module rz_top
+
+lint-slang-%:
+	slang --error-limit=50 -Weverything -Wno-unused -f rtl/rz_$*.f --top rz_top
+	slang --error-limit=50 -f rtl/rz_$*.f -f $(ASSERT_F) --top rz_top
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab: $(foreach b,$(BUILDS),elab-$(b))
+	@echo "elab: all builds clean"
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/rz_$*.f --top rz_top; \
+	  script syn/elab_checks.ys"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: test-sw test-unit test-top
+	@echo "test: all suites passed"
+
+test-sw:
+	$(PYTHON) dv/scripts/check_header.py rtl/rz_pkg.sv sw/rz_regs.h
+	$(PYTHON) -m pytest -q dv/model
+
+test-unit:
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	  --list dv/tests/cases/unit_tests.txt
+
+test-top:
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	  --list dv/tests/cases/top_tests.txt
+
+# Long large-build runs, before a release
+test-long:
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	  --list dv/tests/cases/long_tests.txt
+
+# -----------------------------------------------------------------------------
+# Formal, coverage and mutants
+# -----------------------------------------------------------------------------
+formal:
+	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal
+
+coverage:
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage \
+	  --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --table dv/mutants/mutants.tsv
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout
+# -----------------------------------------------------------------------------
+synth:
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
+
+clean:
+	rm -rf $(BUILD)

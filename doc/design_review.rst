@@ -1,0 +1,188 @@
+=============
+Design Review
+=============
+
+1 Scope
+=======
+
+The plan of the block was reviewed before any design work by reviewers who
+had only the requirements and the plan. Each worked concrete cases through
+the plan step by step and reported only faults that a case could show. A
+second review of the plan added six cases later. The plan was fixed for every
+finding, and the specification carries the result.
+
+2 Findings
+==========
+
+The findings of both reviews are listed in the following table with the test
+or run that covers each. Severity is high where the case loses cells, starves
+a queue or stops the switch, and medium where it breaks a budget or wastes
+fabric time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Age weight at SLOT_LEN 16 with 60 of 64 VOQs nonempty. A key holding
+       the age changed every slot for every VOQ, the sorter never caught up,
+       tready stayed low and the snapshot drain took 64 cycles (greedy 260
+       cycles, over 256).
+     - High
+     - Keys hold stamps compared wrap-safe, so time changes no key. Urgent
+       and saturated are sticky flags set once by the sweep, which pauses
+       during the hold and while the backlog is full.
+     - TBD
+   * - R2
+     - VOQ (0,1) gets 3 cells at slot 0 and VOQ (0,2) one at slot 5. Stamping
+       at the serve made (0,2) look older after (0,1) was served, and head age
+       at a grant never measured a cell's wait.
+     - High
+     - A head report carries the true arrival stamp of the new head. Wait is
+       measured per cell from its arrival report to its grant.
+     - TBD
+   * - R3
+     - THRESHOLD 3, input 0 locked to output 2 with 2 cells left. The early
+       search found (0,2) itself and reserved an output that then idled.
+     - Medium
+     - The early search masks the locked output and starts after it. The
+       reserved output keeps serving its kept connection until the switch.
+     - TBD
+   * - R4
+     - Asynchronous mode, L 10, acknowledgments about L slots after issue,
+       about one lock per slot. Four outstanding commands blocked new locks
+       for six slots and locks found meanwhile had nowhere to go.
+     - High
+     - Tagged commands with per-port tag records, up to 64 outstanding, and
+       one pending change set that merges changes while they cannot go out.
+     - TBD
+   * - R5
+     - Input 1 released from output 3, three cells arrive, and it relocks
+       output 3 over its kept connection. A command and a guard were spent on
+       a connection that did not change.
+     - Medium
+     - A lock equal to the current connection changes nothing and sends no
+       command.
+     - TBD
+   * - R6
+     - VOQ (3,5) with one cell. A serve and a discard of one in the same cycle
+       granted a discarded cell and raised a false underflow. A 45-cycle hold
+       spanning three slot boundaries granted three discarded cells.
+     - Medium
+     - The order in a cycle is discard, serve, arrival. The hold lasts at most
+       8 cycles and no serve falls in it. An excess within the grants issued
+       while the discard waited is a stale-grant event.
+     - TBD
+   * - R7
+     - A lock, a discard and a release inside the guard made a second command
+       name ports still reconfiguring. A fabric not ready for three slots let
+       grants flow toward an output the fabric did not yet hold. K 11, L 10
+       with acknowledgments at 11 slots moved a port mid-reconfiguration.
+     - High
+     - Per-port busy state from the map change until the guard has passed and
+       the acknowledgment has arrived. Busy ports get no grant and take no
+       part in matching, arbitration or release.
+     - TBD
+   * - R8
+     - A stray acknowledgment was credited to the oldest command, so its ports
+       were granted while still moving and every later acknowledgment was off
+       by one. A reset, the only recovery, erased 500 counted cells.
+     - High
+     - Acknowledgments carry the tag, and a wrong tag is flagged and ignored.
+       After reset the block waits ACK_TIMEOUT slots and disconnects every
+       port. RESEND resends the map. Line cards report their contents again
+       after a reset.
+     - TBD
+   * - R9
+     - AGE_LIMIT 0 as "off" with length weight starved a one-cell VOQ behind
+       two VOQs always at key 2. SERVICE_CAP 0 released every lock inside its
+       guard and nothing was ever granted.
+     - High
+     - AGE_LIMIT and SERVICE_CAP must be at least 1, checked at apply time.
+       The starvation guard is always on.
+     - TBD
+   * - R10
+     - One-cycle sorter reinsertion at N 64 added up to 2.3 to 2.95 ns against
+       2.35 ns.
+     - Medium
+     - Two-stage reinsertion (fetch, then insert) at one entry per cycle.
+     - TBD
+   * - R11
+     - Asynchronous mode at N 64 and load 0.9 leaves about 4.5 % of outputs
+       free, so a released input's first request usually fails. The plan's
+       seven cycles counted only a granted request.
+     - Medium
+     - The rematch figure is release to decision of the released input's
+       first round, within 8 cycles. The release-to-lock distribution in slots
+       is reported beside it.
+     - TBD
+   * - R12
+     - About three million cells at N 64 and 195,000 at N 16, too many to
+       route whole.
+     - Medium
+     - Stamp keys remove the age subtractors and one tree bank serves grant
+       and accept. Layout runs at reduced size or unit by unit.
+     - TBD
+   * - R13
+     - Throughput at N 64 from empty VOQs needed about 74 frames, and the
+       asynchronous delay at N 64 about 3.7 million cycles, over the CI time.
+     - Medium
+     - VOQs are preloaded, about ten frames are measured at N 64, the polling
+       formula is compared at N 16, and long runs are a release target.
+     - TBD
+   * - S1
+     - A line card cannot tell a reset from backpressure. After a reset its
+       500 reported cells are either never reported again or, if it reports
+       after every low tready, counted twice.
+     - High
+     - rep_resync_o per input, high from reset until a resync report. Other
+       reports are dropped until then, and the contents follow.
+     - TBD
+   * - S2
+     - SLOT_LEN 16, a connection changing at the next boundary. A cell granted
+       in the last slot crossed while the fabric was already reconfiguring.
+     - High
+     - A granted cell crosses in the next slot. A command goes out at the
+       earliest one slot after the map change, and grants resume one slot
+       before the guard ends.
+     - TBD
+   * - S3
+     - The acknowledgment of command 5 is lost. Command 6's acknowledgment was
+       a wrong tag, and so was that of the resent map, so every port stayed
+       busy until a reset.
+     - High
+     - An acknowledgment of any outstanding tag retires every older command.
+       Ports of skipped commands stay busy until a later command includes
+       them, and the skip is flagged.
+     - TBD
+   * - S4
+     - Asynchronous mode, SERVICE_CAP 8. Input 1 has urgent cells for outputs
+       0 and 1, which inputs 0 and 2 relock in the very round they release
+       them. Input 1's pointer moved on after each refusal, so its request was
+       never present when its output was free.
+     - High
+     - An urgent request is repeated until it is granted, and a release moves
+       both pointers past the released pair.
+     - TBD
+   * - S5
+     - Greedy, N 64, K 200, L 10. Two rival VOQs hold 20,000 cells older than
+       the single cell of (0,0). Ordering urgent VOQs by head age let them win
+       about 210 frames in a row, over the stated bound.
+     - High
+     - Urgent VOQs compare by the service stamp, the slot of the last grant or
+       of becoming nonempty, so each rival wins at most once ahead of a
+       waiting VOQ.
+     - TBD
+   * - S6
+     - Age weight. The snapshot slot's serve of a VOQ with 4,000-slot-old
+       cells restamped it to the current slot, so it lost to a 10-slot-old
+       cell and its connection was torn down.
+     - Medium
+     - A serve keeps the head stamp until the head report arrives. Urgency
+       uses the service stamp, and HS_SAT is set from the reported stamp.
+     - TBD
