@@ -1,0 +1,691 @@
+# =============================================================================
+# test_model.py : unit tests of the reference model
+# =============================================================================
+"""Small cases worked by hand from the interface specification. Expected
+values are written out here, never taken from the model or the design."""
+
+import glob
+import os
+import random
+import sys
+from itertools import product
+
+import pytest
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import rz_model as rm  # noqa: E402
+from rz_trace import TraceError, parse_lines, read_trace  # noqa: E402
+
+CASES = os.path.join(HERE, "..", "tests", "cases")
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+RUN = 4
+SLOT = 16
+
+
+def boundary(slot):
+    return RUN + SLOT * slot
+
+
+def rep(cycle, port_in, kind, port_out=0, value=0):
+    data = (kind << 29) | (port_out << 17) | value
+    return f"REP {cycle} {port_in} {data:#x} {cycle}"
+
+
+def preamble(n, guard=2, frame=8, lookahead=5, age_limit=None, ctrl=None, enable_at=60):
+    """Reset, fast start command, resynchronization and a short greedy frame.
+
+    ACK_TIMEOUT = 1 makes slot 1 mark every port, so the start command (tag 0)
+    goes out at the boundary of slot 2 (cycle 36) and its acknowledgment in
+    cycle 40 releases every port at slot 3 (cycle 52). ACK_TIMEOUT goes back
+    to 32 once slot 1 has passed."""
+    lines = [f"N {n}", "RESET 0", f"RUN {RUN}", f"READY {RUN} 1",
+             "W 5 0x02c 0x1 0xf",
+             f"W 6 0x018 {guard:#x} 0xf",
+             f"W 7 0x01c {lookahead:#x} 0xf",
+             f"W 8 0x014 {frame:#x} 0xf"]
+    if age_limit is not None:
+        lines.append(f"W 9 0x028 {age_limit:#x} 0xf")
+    lines += [rep(10 + i, i, rm.KIND_RESYNC) for i in range(n)]
+    lines += ["W 22 0x02c 0x20 0xf", "ACK 40 0"]
+    if ctrl is not None:
+        lines.append(f"W {enable_at} 0x008 {ctrl:#x} 0xf")
+    return lines
+
+
+def run_free(lines):
+    trace = parse_lines(sorted_lines(lines))
+    return rm.Model(trace, observe=False).run()
+
+
+def sorted_lines(lines):
+    head, body = lines[0], lines[1:]
+    return [head] + sorted(body, key=lambda text: int(text.split()[1]))
+
+
+def predicted(model, kind):
+    return [item for item in model.predicted if item[1] == kind]
+
+
+# -----------------------------------------------------------------------------
+# Kernels
+# -----------------------------------------------------------------------------
+
+
+def test_lfsr_sequence():
+    # next(s) = (s >> 1) ^ (s[0] ? 0x80200003 : 0), worked from seed 1
+    expected = [0x80200003, 0xC0300002, 0x60180001, 0xB02C0003, 0xD8360002]
+    state = 1
+    for value in expected:
+        state = rm.lfsr_next(state)
+        assert state == value
+
+
+def test_first_rr():
+    assert rm.first_rr(0b0110, 0, 4) == 1
+    assert rm.first_rr(0b0110, 2, 4) == 2
+    assert rm.first_rr(0b0110, 3, 4) == 1
+    assert rm.first_rr(0b0001, 1, 4) == 0
+
+
+def test_stamp_order():
+    assert rm.stamp_older(5, 9)
+    assert not rm.stamp_older(9, 5)
+    # stamps wrap at 2^17
+    assert rm.stamp_older(rm.STAMP_MOD - 2, 3)
+    # a difference of exactly 2^16 makes neither older
+    assert not rm.stamp_older(0, 1 << 16) and not rm.stamp_older(1 << 16, 0)
+
+
+def test_key_order():
+    key = rm.key_value
+    # urgent beats a longer nonurgent queue
+    assert key(1, 1, 0, 0, 10, 10, 0) > key(900, 0, 0, 0, 0, 0, 0)
+    # length mode compares occupancy
+    assert key(7, 0, 0, 0, 0, 0, 0) > key(6, 0, 0, 0, 99, 99, 0)
+    # age mode compares head age, saturated first, saturated keys equal
+    assert key(1, 0, 0, 0, 0, 50, 1) > key(9, 0, 0, 0, 0, 40, 1)
+    assert key(1, 0, 0, 1, 0, 3, 1) > key(1, 0, 0, 0, 0, 60000, 1)
+    assert key(1, 0, 0, 1, 0, 3, 1) == key(5, 0, 0, 1, 0, 9, 1)
+    # urgent keys compare the service stamp
+    assert key(1, 1, 0, 0, 30, 0, 0) > key(1, 1, 0, 0, 20, 999, 0)
+    assert key(0, 1, 1, 1, 0, 0, 1) == 0
+
+
+def test_equal_weights_follow_rotation():
+    idle = [False] * 4
+    assert rm.greedy_matching(4, [1] * 16, idle, idle, 0) == ((0, 0), (1, 1), (2, 2), (3, 3))
+    # pointer 1: input 1 first, then 2, 3, 0, each taking the lowest free output
+    assert rm.greedy_matching(4, [1] * 16, idle, idle, 1) == ((0, 3), (1, 0), (2, 1), (3, 2))
+
+
+def test_greedy_largest_first_and_maximal():
+    occ = [5, 1, 0, 0,
+           4, 0, 0, 0,
+           0, 0, 0, 0,
+           0, 0, 0, 2]
+    keys = [rm.key_value(o, 0, 0, 0, 0, 0, 0) for o in occ]
+    idle = [False] * 4
+    assert rm.greedy_matching(4, keys, idle, idle, 0) == ((0, 0), (3, 3))
+
+
+def test_busy_exclusion():
+    occ = [5, 1, 0, 0,
+           4, 0, 0, 0,
+           0, 0, 0, 0,
+           0, 0, 0, 2]
+    keys = [rm.key_value(o, 0, 0, 0, 0, 0, 0) for o in occ]
+    idle = [False] * 4
+    # busy input 0 takes no part, so input 1 gets output 0
+    assert rm.greedy_matching(4, keys, [True, False, False, False], idle, 0) == ((1, 0), (3, 3))
+    # busy output 0: input 0 falls back to output 1
+    assert rm.greedy_matching(4, keys, idle, [True, False, False, False], 0) == ((0, 1), (3, 3))
+
+
+def test_greedy_undecided_matches_enumeration():
+    rng = random.Random("undecided greedy keys")
+    n = 4
+    for _ in range(200):
+        keys = [rng.choice([0, 0, 1, 2, 3]) for _ in range(n * n)]
+        options = {}
+        for v in rng.sample(range(n * n), 3):
+            if keys[v]:
+                options[v] = [rm.Option(keys[v], frozenset()),
+                              rm.Option(keys[v] + 2, frozenset({(v, 0, 0)}))]
+        busy_in = [rng.random() < 0.2 for _ in range(n)]
+        busy_out = [rng.random() < 0.2 for _ in range(n)]
+        rotation = rng.randrange(n)
+        outcomes, overflow = rm.greedy_solve(n, keys, options, busy_in, busy_out, rotation)
+        assert not overflow
+        brute = set()
+        loose = sorted(options)
+        for combo in product(range(2), repeat=len(loose)):
+            trial = list(keys)
+            for v, index in zip(loose, combo):
+                trial[v] = options[v][index].key
+            brute.add(rm.greedy_matching(n, trial, busy_in, busy_out, rotation))
+        assert {pairs for pairs, _ in outcomes} == brute
+
+
+def test_iterative_lazy_matches_vectorized():
+    rng = random.Random("lazy iterative matcher")
+    n = 8
+    for _ in range(100):
+        keys = [rng.choice([0, 0, 1, 2, 3]) << 3 for _ in range(n * n)]
+        busy_in = [rng.random() < 0.2 for _ in range(n)]
+        busy_out = [rng.random() < 0.2 for _ in range(n)]
+        seed = rng.randrange(1, 1 << 32)
+        options = {}
+        for v in rng.sample(range(n * n), 3):
+            if keys[v]:
+                options[v] = [rm.Option(keys[v], frozenset()),
+                              rm.Option(keys[v] + 5, frozenset({(v, 0, 0)}))]
+        outcomes, after, overflow = rm.iterative_solve(n, 3, keys, options, busy_in, busy_out,
+                                                       seed, limit=1000)
+        assert not overflow
+        brute = set()
+        loose = sorted(options)
+        for combo in product(range(2), repeat=len(loose)):
+            trial = list(keys)
+            for v, index in zip(loose, combo):
+                trial[v] = options[v][index].key
+            pairs, state = rm.iterative_matching(n, 3, trial, busy_in, busy_out, seed)
+            brute.add(pairs)
+            assert state == after
+        assert {pairs for pairs, _ in outcomes} == brute
+
+
+def test_guided_greedy_matches_enumeration():
+    rng = random.Random("guided greedy keys")
+    n = 4
+    for _ in range(300):
+        keys = [rng.choice([0, 0, 1, 2, 3]) for _ in range(n * n)]
+        options = {}
+        for v in rng.sample(range(n * n), 4):
+            if keys[v]:
+                options[v] = [rm.Option(keys[v], frozenset()),
+                              rm.Option(keys[v] + 3, frozenset())]
+        busy_in = [rng.random() < 0.15 for _ in range(n)]
+        busy_out = [rng.random() < 0.15 for _ in range(n)]
+        rotation = rng.randrange(n)
+        conn = [-1] * n
+        for i in rng.sample(range(n), 2):
+            j = rng.randrange(n)
+            if j not in conn:
+                conn[i] = j
+        loose = sorted(options)
+        reachable = {}
+        for combo in product(range(2), repeat=len(loose)):
+            trial = list(keys)
+            for v, index in zip(loose, combo):
+                trial[v] = options[v][index].key
+            pairs = rm.greedy_matching(n, trial, busy_in, busy_out, rotation)
+            reachable.setdefault(tuple(rm.applied_map(conn, pairs)), set()).add(pairs)
+        targets = list(reachable) + [tuple(rng.choice([-1, 0, 1, 2, 3]) for _ in range(n))]
+        for target in targets:
+            outcome = rm.greedy_guided(n, keys, options, busy_in, busy_out, rotation,
+                                       (conn, list(target)))
+            assert {pairs for pairs, _ in outcome} == reachable.get(target, set())
+
+
+def test_iterative_random_field_breaks_tie():
+    n = 4
+    keys = [0] * 16
+    keys[0 * 4 + 0] = keys[1 * 4 + 0] = rm.key_value(3, 0, 0, 0, 0, 0, 0)
+    idle = [False] * 4
+    # seed 1: slice q = 0 holds 1, q = 1 holds 0, so output 0 grants input 0
+    pairs, _ = rm.iterative_matching(n, 2, keys, idle, idle, 0x1)
+    assert pairs == ((0, 0),)
+    # seed 0x10: slice q = 1 holds 1, so output 0 grants input 1
+    pairs, _ = rm.iterative_matching(n, 2, keys, idle, idle, 0x10)
+    assert pairs == ((1, 0),)
+
+
+def test_iterative_lfsr_advances_two_steps_per_iteration():
+    idle = [False] * 4
+    _, state = rm.iterative_matching(4, 2, [0] * 16, idle, idle, 1)
+    # two iterations, each a grant and an accept state: four steps from 1
+    assert state == 0xB02C0003
+
+
+def test_iterative_accepts_greatest_grant():
+    n = 4
+    keys = [0] * 16
+    keys[0 * 4 + 1] = rm.key_value(2, 0, 0, 0, 0, 0, 0)
+    keys[0 * 4 + 2] = rm.key_value(5, 0, 0, 0, 0, 0, 0)
+    keys[3 * 4 + 2] = rm.key_value(1, 0, 0, 0, 0, 0, 0)
+    idle = [False] * 4
+    pairs, _ = rm.iterative_matching(n, 2, keys, idle, idle, 1)
+    # output 2 grants input 0 (key 5), input 0 accepts output 2 over output 1;
+    # in the second iteration input 3 has no free output left
+    assert pairs == ((0, 2),)
+
+
+# -----------------------------------------------------------------------------
+# Asynchronous engine
+# -----------------------------------------------------------------------------
+
+
+def engine(n, occ_pairs):
+    occ = [0] * (n * n)
+    rows = [0] * n
+    for (i, j), count in occ_pairs.items():
+        occ[i * n + j] = count
+        rows[i] |= 1 << j
+    return occ, rows
+
+
+def test_edrrm_first_round_pointers():
+    n = 4
+    state = rm.AsyncState(n)
+    occ, rows = engine(n, {(0, 1): 3, (0, 2): 1, (1, 1): 2})
+    requests, releases, expiries = rm.async_slot(
+        n, state, [-1] * n, [False] * 8, occ, rows, {}, [0] * n, [0] * n, {}, 64, 0)
+    # inputs 0 and 1 both ask output 1; its pointer 0 picks input 0
+    assert requests == [(0, 1)]
+    assert (releases, expiries) == (0, 0)
+    assert state.in_state[0] == rm.LOCKED and state.lock[0] == 1
+    assert state.in_ptr[0] == 1 and state.out_ptr[1] == 0
+    # refused nonurgent request moves the pointer one past the output
+    assert state.in_ptr[1] == 2 and state.in_state[1] == rm.IDLE
+
+
+def test_edrrm_release_and_same_slot_round():
+    n = 4
+    state = rm.AsyncState(n)
+    state.in_state[0], state.lock[0] = rm.LOCKED, 1
+    state.out_state[1] = rm.HELD
+    state.in_ptr[0], state.in_ptr[1] = 1, 2
+    # the serve of this slot emptied VOQ (0, 1)
+    occ, rows = engine(n, {(0, 2): 1, (1, 1): 2})
+    conn = [1, -1, -1, -1]
+    requests, releases, _ = rm.async_slot(
+        n, state, conn, [False] * 8, occ, rows, {0: 1}, [0] * n, [0] * n, {}, 64, 0)
+    assert releases == 1
+    # the released output 1 is granted in the same slot's round
+    assert sorted(requests) == [(0, 2), (1, 1)]
+    assert state.lock[0] == 2 and state.in_ptr[0] == 2 and state.out_ptr[2] == 0
+    assert state.lock[1] == 1 and state.in_ptr[1] == 1 and state.out_ptr[1] == 1
+
+
+def test_edrrm_urgent_request_repeats():
+    n = 4
+    state = rm.AsyncState(n)
+    state.in_state[3], state.lock[3] = rm.LOCKED, 1
+    state.out_state[1] = rm.HELD
+    occ, rows = engine(n, {(0, 0): 4, (0, 1): 1, (3, 1): 9})
+    urgent = [0b0010, 0, 0, 0]
+    busy = [False] * 8
+    for _ in range(3):
+        requests, _, _ = rm.async_slot(n, state, [-1, -1, -1, 1], busy, occ, rows, {3: 1},
+                                       urgent, [0] * n, {}, 64, 0)
+        # the urgent VOQ (0, 1) is asked ahead of the longer (0, 0); output 1
+        # is held, and the input pointer stays at 1
+        assert requests == []
+        assert state.in_ptr[0] == 1 and state.in_state[0] == rm.IDLE
+
+
+def test_edrrm_output_prefers_urgent_requester():
+    n = 4
+    state = rm.AsyncState(n)
+    occ, rows = engine(n, {(0, 2): 1, (3, 2): 1})
+    urgent = [0, 0, 0, 0b0100]
+    requests, _, _ = rm.async_slot(n, state, [-1] * n, [False] * 8, occ, rows, {}, urgent,
+                                   [0] * n, {}, 64, 0)
+    assert requests == [(3, 2)]
+    assert state.out_ptr[2] == 3 and state.in_ptr[0] == 3
+
+
+def test_edrrm_cap_expiry():
+    n = 4
+    state = rm.AsyncState(n)
+    state.in_state[0], state.lock[0], state.count[0] = rm.LOCKED, 1, 2
+    state.out_state[1] = rm.HELD
+    occ, rows = engine(n, {(0, 1): 5})
+    requests, releases, expiries = rm.async_slot(
+        n, state, [1, -1, -1, -1], [False] * 8, occ, rows, {0: 1}, [0] * n, [0] * n, {}, 3, 0)
+    assert (releases, expiries) == (1, 1)
+    # released with pointer past output 1, then asks its only VOQ again and
+    # gets it back, which keeps the connection and sends nothing
+    assert requests == []
+    assert state.lock[0] == 1 and state.count[0] == 0 and state.out_ptr[1] == 0
+
+
+def test_edrrm_early_search_and_switch():
+    n = 4
+    state = rm.AsyncState(n)
+    state.in_state[0], state.lock[0] = rm.LOCKED, 1
+    state.out_state[1] = rm.HELD
+    conn = [1, -1, -1, -1]
+    busy = [False] * 8
+    occ, rows = engine(n, {(0, 1): 2, (0, 2): 4})
+    requests, _, _ = rm.async_slot(n, state, conn, busy, occ, rows, {}, [0] * n, [0] * n, {}, 64, 3)
+    # fewer than THRESHOLD cells left: early search reserves output 2
+    assert requests == [] and state.reserve[0] == 2 and state.countdown[0] == 2
+    assert state.out_state[2] == rm.RESERVED and state.in_ptr[0] == 0
+    occ, rows = engine(n, {(0, 1): 1, (0, 2): 4})
+    rm.async_slot(n, state, conn, busy, occ, rows, {0: 1}, [0] * n, [0] * n, {}, 64, 3)
+    assert state.countdown[0] == 1 and state.lock[0] == 1
+    occ, rows = engine(n, {(0, 2): 4})
+    requests, releases, _ = rm.async_slot(n, state, conn, busy, occ, rows, {0: 1}, [0] * n,
+                                          [0] * n, {}, 64, 3)
+    # the VOQ empties: the release turns into the switch to output 2
+    assert releases == 1 and requests == [(0, 2)]
+    assert state.lock[0] == 2 and state.reserve[0] == -1 and state.in_ptr[0] == 2
+    assert state.out_ptr[2] == 0 and state.out_ptr[1] == 1 and state.out_state[1] == rm.FREE
+
+
+def test_edrrm_undecided_flags_match_enumeration():
+    rng = random.Random("undecided urgent flags")
+    n = 4
+    for _ in range(150):
+        pairs = {(i, j): rng.randint(1, 3) for i in range(n) for j in range(n)
+                 if rng.random() < 0.4}
+        occ, rows = engine(n, pairs)
+        nonempty = [i * n + j for i, j in pairs]
+        known = [0] * n
+        open_mask = [0] * n
+        open_voqs = rng.sample(nonempty, min(3, len(nonempty)))
+        for v in open_voqs:
+            open_mask[v // n] |= 1 << (v % n)
+        for v in nonempty:
+            if v not in open_voqs and rng.random() < 0.2:
+                known[v // n] |= 1 << (v % n)
+        base = rm.AsyncState(n)
+        for j in range(n):
+            if rng.random() < 0.3:
+                base.out_state[j] = rm.HELD
+        base.in_ptr = [rng.randrange(n) for _ in range(n)]
+        base.out_ptr = [rng.randrange(n) for _ in range(n)]
+
+        def run(assign):
+            state = base.copy()
+            requests, _, _ = rm.async_slot(n, state, [-1] * n, [False] * 8, occ, rows, {},
+                                           known, open_mask, assign, 64, 0)
+            return state.key(), tuple(requests)
+
+        lazy = set()
+        stack = [{}]
+        while stack:
+            assign = stack.pop()
+            try:
+                lazy.add(run(assign))
+            except rm.NeedFlag as need:
+                stack += [{**assign, need.voq: 0}, {**assign, need.voq: 1}]
+        brute = {run(dict(zip(open_voqs, bits)))
+                 for bits in product((0, 1), repeat=len(open_voqs))}
+        assert lazy == brute
+
+
+# -----------------------------------------------------------------------------
+# Model over traces
+# -----------------------------------------------------------------------------
+
+
+def test_start_command_and_busy_release():
+    model = run_free(preamble(4) + ["END 60"])
+    # slot 1 marks every port, slot 2 presents tag 0 disconnecting every port
+    assert predicted(model, "CMD") == [(boundary(2), "CMD", 0, 0xF, 0xF, {})]
+    assert predicted(model, "CMDV") == [(boundary(2), "CMDV", 0)]
+    # acknowledged in cycle 40 with L = 2: released at the boundary of slot 3
+    assert not any(model.branches[0].busy)
+    assert [c for c, *_ in predicted(model, "SLOT")] == [boundary(s) for s in range(4)]
+    assert [(c, i) for c, _, i, _ in predicted(model, "RESYNC")] == [(11 + i, i) for i in range(4)]
+
+
+def test_start_waits_for_guard_release():
+    # max(1, L - 1) = 3 boundaries after the acceptance at slot 2: slot 5
+    model = run_free(preamble(4, guard=4) + [f"END {boundary(5) - 1}"])
+    assert all(model.branches[0].busy)
+    model = run_free(preamble(4, guard=4) + [f"END {boundary(5)}"])
+    assert not any(model.branches[0].busy)
+
+
+def greedy_lines():
+    lines = preamble(4, ctrl=0x1)
+    lines += [rep(70, 0, rm.KIND_ARRIVAL, 1, 2),
+              rep(71, 1, rm.KIND_ARRIVAL, 1, 3),
+              rep(72, 2, rm.KIND_ARRIVAL, 2, 1)]
+    return lines
+
+
+def test_greedy_frame_and_grants():
+    model = run_free(greedy_lines() + ["ACK 220 1", "END 300"])
+    # the enable write makes slot 4 a frame boundary; K = 8
+    frames = [c for c, _, _, frame in predicted(model, "SLOT") if frame]
+    assert frames == [boundary(4), boundary(12)]
+    # snapshot at f = K - m = 3 (slot 7): (1,1) holds 3 and wins output 1,
+    # then (2,2); applied at slot 12, sent at slot 13
+    assert predicted(model, "CMD")[1] == (boundary(13), "CMD", 1, 0x6, 0x6, {1: 1, 2: 2})
+    # released at slot 14, served in B + 1, granted in B + 2
+    grants = predicted(model, "GRANT")
+    assert grants[:2] == [(boundary(14) + 2, "GRANT", 1, 1), (boundary(14) + 2, "GRANT", 2, 2)]
+    assert model.rotation == 2
+
+
+def test_voq_emptied_before_frame_boundary():
+    # a discard empties (1,1) after the snapshot of slot 7; the matching still
+    # connects it at slot 12, and no grant follows
+    lines = greedy_lines() + [rep(150, 1, rm.KIND_DISCARD, 1, 3), "ACK 220 1", "END 300"]
+    model = run_free(lines)
+    assert predicted(model, "CMD")[1] == (boundary(13), "CMD", 1, 0x6, 0x6, {1: 1, 2: 2})
+    assert [g[2:] for g in predicted(model, "GRANT")] == [(2, 2)]
+
+
+def test_discard_in_serve_cycle_precedes_serve():
+    # serve cycle of slot 14 is 229: a discard of all 3 cells in that cycle
+    # leaves nothing to grant to input 1
+    lines = greedy_lines() + [rep(229, 1, rm.KIND_DISCARD, 1, 3), "ACK 220 1", "END 240"]
+    model = run_free(lines)
+    assert [g[2:] for g in predicted(model, "GRANT")] == [(2, 2)]
+
+
+def test_arrival_in_serve_cycle_waits():
+    # (2,2) empties with the grant of cycle 230; an arrival accepted in the
+    # serve cycle 245 is not served there, but in 261
+    lines = greedy_lines() + [rep(245, 2, rm.KIND_ARRIVAL, 2, 1), "ACK 220 1", "END 270"]
+    grants = [(c, i, j) for c, _, i, j in predicted(run_free(lines), "GRANT")]
+    assert grants == [(230, 1, 1), (230, 2, 2), (246, 1, 1), (262, 1, 1), (262, 2, 2)]
+
+
+def test_tag_skip_rule():
+    lines = preamble(4)
+    # three resends: marks at slots 4, 5, 6, commands tags 1, 2, 3 at 5, 6, 7
+    lines += ["W 60 0x00c 0x1 0xf", "W 76 0x00c 0x1 0xf", "W 92 0x00c 0x1 0xf"]
+    lines += [f"ACK {boundary(7) + 3} 3", f"ACK {boundary(7) + 4} 1", "END 160"]
+    model = run_free(lines)
+    assert [item[2] for item in predicted(model, "CMD")] == [0, 1, 2, 3]
+    cycle = 159
+    status = model.read_values(cycle, rm.REG_ERR_STATUS)
+    # tags 1 and 2 skipped, then tag 1 is no longer outstanding: bad ack
+    assert status == {(1 << rm.ERR_SKIPPED_ACK) | (1 << rm.ERR_BAD_ACK)}
+    assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_SKIPPED_ACKS) == {2}
+    assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_ACKS) == {2}
+    assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {4}
+
+
+def test_late_ack_and_release():
+    lines = preamble(4)
+    lines = [line for line in lines if line != "ACK 40 0"] + ["ACK 60 0", "END 100"]
+    model = run_free(lines)
+    # in time only before the boundary of slot 3 (cycle 52)
+    assert model.read_values(99, rm.REG_ERR_STATUS) == {1 << rm.ERR_LATE_ACK}
+    assert not any(model.branches[0].busy)
+
+
+def test_report_errors():
+    lines = preamble(4)
+    lines += [rep(60, 0, rm.KIND_ARRIVAL, 2, 3),
+              rep(61, 0, rm.KIND_DISCARD, 2, 5),
+              rep(62, 1, 5),
+              rep(63, 1, rm.KIND_ARRIVAL, 7, 1),
+              rep(64, 2, rm.KIND_RESYNC),
+              rep(65, 3, rm.KIND_ARRIVAL, 0, 0xFFFF),
+              rep(66, 3, rm.KIND_ARRIVAL, 0, 1),
+              rep(67, 3, rm.KIND_HEAD, 1, 5),
+              "END 100"]
+    model = run_free(lines)
+    status = model.read_values(99, rm.REG_ERR_STATUS)
+    assert status == {(1 << rm.ERR_UNDERFLOW) | (1 << rm.ERR_BAD_REPORT) | (1 << rm.ERR_OVERFLOW)}
+    assert model.read_values(99, rm.REG_COUNTERS + 4 * rm.CNT_BAD_REPORTS) == {3}
+    assert model.read_values(99, rm.REG_UNDERFLOW_CAPTURE) == {(1 << 31) | (2 << 8) | 0}
+    assert model.voqs.occ[3 * 4 + 0] == 65535 and model.voqs.occ[0 * 4 + 2] == 0
+
+
+def test_reports_dropped_while_resync_high():
+    lines = preamble(4)
+    lines = [line for line in lines if not line.startswith("REP 10 ")]
+    lines += [rep(10, 0, rm.KIND_ARRIVAL, 1, 4), rep(11, 0, 7), rep(12, 0, rm.KIND_RESYNC),
+              rep(13, 0, rm.KIND_ARRIVAL, 1, 2), "END 40"]
+    model = run_free(lines)
+    assert model.voqs.occ[1] == 2
+    assert model.read_values(39, rm.REG_ERR_STATUS) == {0}
+    assert (13, "RESYNC", 0, 0) in model.predicted
+
+
+def test_stale_grant_margin():
+    # (1,1) is granted in cycles 230, 246 and 262 and is empty after the serve
+    # of cycle 261. A discard presented in cycle 240 and accepted in 263 waited
+    # through the grants of 246 and 262: an excess of 4 is beyond that margin
+    base = greedy_lines() + ["ACK 220 1"]
+    model = run_free(base + [f"REP 263 1 {(1 << 29) | (1 << 17) | 4:#x} 240", "END 300"])
+    assert model.read_values(299, rm.REG_ERR_STATUS) == {1 << rm.ERR_UNDERFLOW}
+    # a discard of 2 cells has excess 2, within the margin: stale grant
+    model = run_free(base + [f"REP 263 1 {(1 << 29) | (1 << 17) | 2:#x} 240", "END 300"])
+    assert model.read_values(299, rm.REG_ERR_STATUS) == {1 << rm.ERR_STALE_GRANT}
+
+
+def test_illegal_write_while_disabled():
+    lines = preamble(4) + ["W 60 0x014 0x4 0xf", "W 61 0x01c 0x2 0xf", "END 80"]
+    model = run_free(lines)
+    # K = 4 with m = 5 is illegal, then m = 2 fails m x SLOT_LEN >= 78
+    assert model.read_values(79, rm.REG_COUNTERS + 4 * rm.CNT_CFG_ERRORS) == {2}
+    assert model.read_values(79, rm.REG_STATUS) == {1}
+    assert model.read_values(79, rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {8}
+    assert model.read_values(79, rm.REG_FRAME_LEN) == {4}
+
+
+def test_counter_read_window():
+    lines = preamble(4) + ["END 100"]
+    model = run_free(lines)
+    # the start command was accepted in cycle 36: a read in 37 may or may not
+    # see it, a read READ_LATENCY cycles later must
+    assert model.read_values(37, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {0, 1}
+    assert model.read_values(37 + rm.READ_LATENCY + 1, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {1}
+
+
+def undecided_lines():
+    # AGE_LIMIT = 3: (0,0) arrives in slot 4, so its urgent condition begins in
+    # slot 7, the snapshot slot, well inside D_FLAG = 104 cycles. (1,0) is
+    # longer but arrives in slot 6.
+    lines = preamble(4, age_limit=3, ctrl=0x1)
+    lines += [rep(70, 0, rm.KIND_ARRIVAL, 0, 1), rep(100, 1, rm.KIND_ARRIVAL, 0, 5)]
+    return lines
+
+
+def test_undecided_flag_gives_two_outcomes():
+    model = run_free(undecided_lines() + ["END 190"])
+    assert model.stats["undecided_decisions"] == 1
+    assert sorted(b.match for b in model.branches) == [((0, 0),), ((1, 0),)]
+
+
+def frame_outputs(extra):
+    lines = []
+    for slot in range(14):
+        lines.append(f"SLOT {boundary(slot)} {slot} {int(slot in (4, 12))}")
+    lines += [f"RESYNC {11 + i} {i} 0" for i in range(4)]
+    lines += ["CMDV 36 0", "CMD 36 0 0xf 0xf -"]
+    return lines + extra
+
+
+@pytest.mark.parametrize("winner", [0, 1])
+def test_undecided_flag_resolved_by_command(winner):
+    cmd = [f"CMDV {boundary(13)} 1",
+           f"CMD {boundary(13)} 1 {1 << winner:#x} 0x1 {winner}:0"]
+    lines = undecided_lines() + frame_outputs(cmd) + [f"END {boundary(13) + 4}"]
+    model = rm.Model(parse_lines(sorted_lines(lines))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+    assert [b.match for b in model.branches] == [None]
+    assert model.stats["candidates_dropped"] == 1
+
+
+def test_undecided_flag_rejects_other_matching():
+    cmd = [f"CMDV {boundary(13)} 1", f"CMD {boundary(13)} 1 0x4 0x1 2:0"]
+    lines = undecided_lines() + frame_outputs(cmd) + [f"END {boundary(13) + 4}"]
+    model = rm.Model(parse_lines(sorted_lines(lines))).run()
+    assert not model.passed()
+    assert model.mismatches[0].kind == "CMD"
+
+
+# -----------------------------------------------------------------------------
+# Polling formula and half-maximum check
+# -----------------------------------------------------------------------------
+
+
+def test_polling_meets_large_n_limit():
+    import polling
+    # Section III.B.2 gives the limit separately; the finite-N expression must
+    # approach it
+    for rho in (0.3, 0.6, 0.9):
+        finite = polling.mean_delay(4096, rho, 10)
+        limit = polling.large_n_delay(4096, rho, 10)
+        assert abs(finite / limit - 1) < 2e-3
+    assert polling.mean_delay(16, 0.8, 10) > polling.mean_delay(16, 0.8, 0) > 0
+
+
+def test_half_max_on_random_snapshots():
+    import check_half_max
+    failures, lowest = check_half_max.check_random(150, "half max unit test", 8)
+    assert not failures and lowest >= 0.5
+
+
+# -----------------------------------------------------------------------------
+# Trace reader and hand-written traces
+# -----------------------------------------------------------------------------
+
+
+def test_reader_rejects_damage():
+    with pytest.raises(TraceError):
+        parse_lines(["N 4", "SLOT 5 0"])
+    with pytest.raises(TraceError):
+        parse_lines(["N 4", "GRANT 5 0 9"])
+    with pytest.raises(TraceError):
+        parse_lines(["N 4", "GRANT 9 0 1", "GRANT 5 0 1"])
+    with pytest.raises(TraceError):
+        parse_lines(["N 4", "HELLO 5"])
+
+
+HAND_TRACES = sorted(glob.glob(os.path.join(CASES, "model_*.trace")))
+
+
+def test_hand_traces_exist():
+    assert HAND_TRACES
+
+
+@pytest.mark.parametrize("path", HAND_TRACES, ids=os.path.basename)
+def test_hand_trace_passes(path):
+    model = rm.Model(read_trace(path)).run()
+    assert model.passed(), "\n".join(str(m) for m in model.mismatches) + "\n".join(
+        v for v in model.violations if v)
+
+
+@pytest.mark.parametrize("path", HAND_TRACES, ids=os.path.basename)
+def test_hand_trace_damage_is_caught(path):
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    outputs = [k for k, line in enumerate(lines) if line.startswith(("GRANT ", "RD "))]
+    assert outputs
+    damaged = list(lines)
+    fields = damaged[outputs[-1]].split()
+    if fields[0] == "GRANT":
+        fields[3] = str((int(fields[3]) + 1) % 4)
+    else:
+        fields[3] = hex(int(fields[3], 16) ^ 1)
+    damaged[outputs[-1]] = " ".join(fields)
+    model = rm.Model(parse_lines(damaged)).run()
+    assert not model.passed()
