@@ -8,7 +8,6 @@ interface rz_cfg_if;
   // Registers to units
   rz_cfg_t cfg;
   logic    resend;
-  logic    clear_counters;
 
   // Sequencer time base
   logic               slot_start;
@@ -19,7 +18,6 @@ interface rz_cfg_if;
   modport regs (
     output cfg,
     output resend,
-    output clear_counters,
     input  slot_start,
     input  slot_count,
     input  frame_start,

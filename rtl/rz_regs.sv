@@ -220,8 +220,7 @@ module rz_regs
     end
   end
 
-  assign cfg.resend         = resend;
-  assign cfg.clear_counters = clear_counters;
+  assign cfg.resend = resend;
 
   // ---------------------------------------------------------------------------
   // Event reduction
@@ -376,10 +375,10 @@ module rz_regs
   logic        read_ok;
   logic        write_ok;
   logic        in_counters;
-  logic [APB_ADDR_W-1:0] counter_offset;
+  logic [APB_ADDR_W-3:0] counter_index;
 
   assign in_counters    = (addr >= REG_COUNTER_BASE) && (addr < COUNTER_END);
-  assign counter_offset = addr - REG_COUNTER_BASE;
+  assign counter_index  = paddr_i[APB_ADDR_W-1:2] - REG_COUNTER_BASE[APB_ADDR_W-1:2];
 
   function automatic logic [31:0] cfg_word(input rz_cfg_t c, input logic [APB_ADDR_W-1:0] offset);
     unique case (offset)
@@ -411,7 +410,7 @@ module rz_regs
     end else if (is_cfg(addr - REG_ACTIVE_OFFSET) && (addr >= REG_ACTIVE_OFFSET)) begin
       read_data = cfg_word(active, addr - REG_ACTIVE_OFFSET);
     end else if (in_counters) begin
-      read_data = counter[counter_offset[APB_ADDR_W-1:2]];
+      read_data = counter[counter_index];
     end else begin
       unique case (addr)
         REG_ID:                read_data = ID_VALUE;
