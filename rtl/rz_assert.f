@@ -1,0 +1,2 @@
+rtl/assert/rz_reconfig_seq_checker.sv
+rtl/assert/rz_binds.sv
