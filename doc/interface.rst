@@ -488,7 +488,14 @@ Round:
   at the switch. A refused early search changes nothing.
 
 A reserved output grants no other input. It keeps serving whatever input is
-connected to it until the switch.
+connected to it until the switch. If that input moves to another output, the
+reserved output becomes busy as a disconnected port, and the switch still
+takes place. The output's map entry then changes again and it stays busy until
+the command of the switch completes. An input that switches in a slot does not
+search early in that slot.
+
+A release that turns into a switch counts as a release (and as a cap expiry
+when the cap caused it). A switch by countdown counts as neither.
 
 9.3 Connections
 ---------------

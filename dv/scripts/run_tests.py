@@ -97,7 +97,9 @@ def run(test, build_root, coverage):
     binary = os.path.join(build_dir(build_root, test.build_key, coverage), test.tb_top)
     run_dir = os.path.join(build_root, "runs", test.label.replace(":", "_"))
     os.makedirs(run_dir, exist_ok=True)
-    cmd = [binary, f"+TEST={test.name}", f"+SEED={test.seed}", *test.plusargs]
+    cmd = [binary, f"+SEED={test.seed}", *test.plusargs]
+    if not any(arg.startswith("+TEST=") for arg in test.plusargs):
+        cmd.insert(1, f"+TEST={test.name}")
     if coverage:
         cmd.append(f"+verilator+coverage+file+{os.path.join(run_dir, 'coverage.dat')}")
     start = time.time()

@@ -1,0 +1,1 @@
+dv/unit/async/tb_rz_async_engine.sv

@@ -1,0 +1,209 @@
+// =============================================================================
+// rz_async_engine_checker.sv : async engine ownership and connect assertions
+// =============================================================================
+
+module rz_async_engine_checker
+  import rz_pkg::*;
+#(
+    parameter  int N_PORTS = 64,
+    localparam int PORT_W  = $clog2(N_PORTS)
+) (
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+          rz_cfg_if.unit                                cfg,
+          rz_serve_if.monitor                           serve,
+          rz_async_if.engine                            link,
+          rz_event_if.engine                            events,
+    input logic               [N_PORTS-1:0]             input_locked_q,
+    input logic               [N_PORTS-1:0]             input_reserved_q,
+    input logic               [N_PORTS-1:0][PORT_W-1:0] lock_output_q,
+    input logic               [N_PORTS-1:0][PORT_W-1:0] reserve_output_q,
+    input logic               [N_PORTS-1:0][ CFG_W-1:0] grant_count_q,
+    input logic               [N_PORTS-1:0]             output_locked_q,
+    input logic               [N_PORTS-1:0]             output_reserved_q,
+    input logic               [N_PORTS-1:0][PORT_W-1:0] owner_q,
+    input logic                                         check_stage,
+    input logic                                         request_a_q,
+    input logic                                         lock_stage_q,
+    input logic               [N_PORTS-1:0]             switch_q,
+    input logic               [N_PORTS-1:0]             grant_valid
+);
+
+  localparam int COUNT_W = PORT_W + 1;
+  localparam int CYCLE_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Owner counts
+  // ---------------------------------------------------------------------------
+  logic [N_PORTS-1:0][COUNT_W-1:0] lock_holders;
+  logic [N_PORTS-1:0][COUNT_W-1:0] reserve_holders;
+  logic [N_PORTS-1:0][COUNT_W-1:0] connect_holders;
+
+  always_comb begin
+    lock_holders    = '0;
+    reserve_holders = '0;
+    connect_holders = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        if (input_locked_q[i] && lock_output_q[i] == PORT_W'(j)) begin
+          lock_holders[j] = lock_holders[j] + 1'b1;
+        end
+        if (input_reserved_q[i] && reserve_output_q[i] == PORT_W'(j)) begin
+          reserve_holders[j] = reserve_holders[j] + 1'b1;
+        end
+        if (link.connect[i] && link.connect_output[i] == PORT_W'(j)) begin
+          connect_holders[j] = connect_holders[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot position
+  // ---------------------------------------------------------------------------
+  logic [CYCLE_W-1:0] slot_cycle_q;
+  logic [CYCLE_W-1:0] slot_cycle;
+  logic               connect_seen_q;
+  logic               round_started_q;
+
+  assign slot_cycle = cfg.slot_start ? '0 : slot_cycle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_cycle_q    <= '1;
+      connect_seen_q  <= 1'b0;
+      round_started_q <= 1'b0;
+    end else begin
+      if (slot_cycle != '1) slot_cycle_q <= slot_cycle + 1'b1;
+      else slot_cycle_q <= slot_cycle;
+      if (cfg.slot_start) begin
+        connect_seen_q  <= 1'b0;
+        round_started_q <= 1'b0;
+      end else begin
+        if (link.connect_valid) connect_seen_q <= 1'b1;
+        if (check_stage) round_started_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine inputs
+  // ---------------------------------------------------------------------------
+  a_serve_done_at_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_stage |-> serve.done)
+  else $error("round started without a serve result");
+
+  a_check_in_slot_schedule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_stage |-> slot_cycle == 8'd2)
+  else $error("check stage outside cycle B+2");
+
+  for (genvar i = 0; i < N_PORTS; i++) begin : g_input
+    // A locked input that is not busy must be connected to its lock output,
+    // because the check reads the lock VOQ from the serve of the connection.
+    a_locked_input_connected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_stage && input_locked_q[i] && !link.in_busy[i]
+      |-> link.conn_valid[i] && link.conn_output[i] == lock_output_q[i])
+    else $error("locked input %0d not connected to its lock output", i);
+
+    a_reserved_is_locked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      input_reserved_q[i] |-> input_locked_q[i])
+    else $error("input %0d reserved without a lock", i);
+
+    a_grant_count_within_cap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_count_q[i] != $past(
+        grant_count_q[i]
+    ) && grant_count_q[i] != '0 |-> grant_count_q[i] <= cfg.cfg.service_cap)
+    else $error("input %0d grant count above SERVICE_CAP", i);
+
+    a_cap_expiry_is_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      events.cap_expiry[i] |-> events.release_lock[i])
+    else $error("cap expiry of input %0d without a release", i);
+
+    a_connect_input_not_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link.connect_valid && link.connect[i] |-> !link.in_busy[i])
+    else $error("connect names busy input %0d", i);
+
+    // A switch may name a reserved output that became busy after its
+    // reservation, when the output's kept partner moved away.
+    a_connect_output_not_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link.connect_valid && link.connect[i] && !switch_q[i]
+      |-> !link.out_busy[link.connect_output[i]])
+    else $error("new lock of input %0d names a busy output", i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output ownership
+  // ---------------------------------------------------------------------------
+  // Check results reach the outputs one cycle after the inputs, so the
+  // ownership properties skip that cycle.
+  for (genvar j = 0; j < N_PORTS; j++) begin : g_output
+    a_locked_one_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || request_a_q)
+      lock_holders[j] == COUNT_W'(output_locked_q[j]))
+    else $error("output %0d has %0d lock holders", j, lock_holders[j]);
+
+    a_reserved_one_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || request_a_q)
+      reserve_holders[j] == COUNT_W'(output_reserved_q[j]))
+    else $error("output %0d has %0d reservation holders", j, reserve_holders[j]);
+
+    a_locked_owner_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || request_a_q)
+      output_locked_q[j] |-> input_locked_q[owner_q[j]]
+                             && lock_output_q[owner_q[j]] == PORT_W'(j))
+    else $error("locked output %0d owner mismatch", j);
+
+    a_reserved_owner_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || request_a_q)
+      output_reserved_q[j] |-> input_reserved_q[owner_q[j]]
+                               && reserve_output_q[owner_q[j]] == PORT_W'(j))
+    else $error("reserved output %0d owner mismatch", j);
+
+    a_locked_or_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(output_locked_q[j] && output_reserved_q[j]))
+    else $error("output %0d both locked and reserved", j);
+
+    a_round_grant_free_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_stage_q && grant_valid[j]
+      |-> !output_locked_q[j] && !output_reserved_q[j] && !link.out_busy[j])
+    else $error("output %0d granted while locked, reserved or busy", j);
+
+    a_connect_partial_permutation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link.connect_valid |-> connect_holders[j] <= COUNT_W'(1))
+    else $error("output %0d named by %0d connects", j, connect_holders[j]);
+  end
+
+  for (genvar k = 0; k < N_PORTS; k++) begin : g_serve
+    a_locked_output_serves_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      serve.done && serve.granted[k] && output_locked_q[serve.granted_output[k]]
+      |-> owner_q[serve.granted_output[k]] == PORT_W'(k))
+    else $error("locked output served input %0d", k);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Connect timing
+  // ---------------------------------------------------------------------------
+  a_connect_by_b8 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    link.connect_valid |-> slot_cycle <= 8'd8 && slot_cycle != '1)
+  else $error("connect_valid in cycle B+%0d", slot_cycle);
+
+  a_connect_once_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link.connect_valid |-> !connect_seen_q)
+  else $error("second connect_valid in one slot");
+
+  a_connect_every_round :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_cycle == 8'd9 && round_started_q && link.active |-> connect_seen_q)
+  else $error("active slot ended its round without connect_valid");
+
+endmodule
