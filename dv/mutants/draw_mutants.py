@@ -42,12 +42,27 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|else|case|state|valid|ready|busy|lock|hold|drained|frozen|release|"
-    r"done|start|snap|req|grant|enable|pending|ack|tag|dirty|matched|mask)\w*")
+    r"\bif\b|\bcase\b|state|valid|ready|busy|lock|hold|drained|frozen|release|"
+    r"done|start|snap|req|grant|enable|pending|ack|tag|dirty|matched|mask|accept|"
+    r"leave|phase|owner|search")
 
 ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w\[\]\.:+\-* ]+?\s*(<=|=)(?!=)")
 
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+
+
+def operator_position(expression, operator):
+    """First use of operator as an operator; a nonblocking '<=' is skipped."""
+    start = 0
+    while True:
+        at = expression.find(operator, start)
+        if at < 0:
+            return -1
+        depth = expression[:at].count("(") - expression[:at].count(")")
+        if operator == "<=" and depth == 0:
+            start = at + 2
+            continue
+        return at
 
 
 def candidate_lines(path):
@@ -59,8 +74,8 @@ def candidate_lines(path):
         stripped = code.strip()
         if not stripped or stripped.startswith(("import", "localparam", "parameter", "`")):
             continue
-        # Reset branches are left alone: every test kills them
-        if "rst_ni" in code:
+        # Reset conditions, loop headers and elaboration checks are left alone
+        if "rst_ni" in code or stripped.startswith("for ") or ": g_" in code:
             continue
         if "<=" not in code and "=" not in code and not stripped.startswith(("if", "end else if")):
             continue
@@ -69,8 +84,10 @@ def candidate_lines(path):
         head = assign.group(0) if assign else ""
         expression = code[len(head):]
         for old, new in OPERATORS:
-            if old in expression:
-                mutated = head + expression.replace(old, new, 1) + text[len(code):]
+            at = operator_position(expression, old)
+            if at >= 0:
+                mutated = (head + expression[:at] + new + expression[at + len(old):]
+                           + text[len(code):])
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
                 found.append((number, kind, text, mutated))
                 break

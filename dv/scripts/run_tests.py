@@ -22,7 +22,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-O2",
+    "--binary", "--timing", "--assert", "-O2", "--unroll-count", "8",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-O1 -fno-var-tracking",
