@@ -1,3 +1,5 @@
+rtl/assert/rz_voq_state_checker.sv
+rtl/assert/rz_weight_sorter_checker.sv
 rtl/assert/rz_async_engine_checker.sv
 rtl/assert/rz_reconfig_seq_checker.sv
 rtl/assert/rz_binds.sv

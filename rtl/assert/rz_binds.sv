@@ -4,3 +4,5 @@
 
 bind rz_reconfig_seq rz_reconfig_seq_checker #(.N_PORTS(N_PORTS)) u_reconfig_seq_checker (.*);
 bind rz_async_engine rz_async_engine_checker #(.N_PORTS(N_PORTS)) u_async_engine_checker (.*);
+bind rz_weight_sorter rz_weight_sorter_checker #(.N_PORTS(N_PORTS)) u_rz_weight_sorter_checker (.clk_i(clk_i), .rst_ni(rst_ni), .hold_i(keys.hold), .changed_i(keys.changed), .backlog_full_i(keys.backlog_full), .drained_i(keys.drained), .frozen_i(lists.frozen), .release_lists_i(lists.release_lists), .entry_output_i(lists.entry_output), .entry_key_i(lists.entry_key), .rank_i(lists.rank), .dirty_i(dirty_q), .insert_valid_i(insert_valid_q), .rank_valid_i(rank_valid_q));
+bind rz_voq_state rz_voq_state_checker #(.N_PORTS(N_PORTS)) u_voq_state_checker (.*);

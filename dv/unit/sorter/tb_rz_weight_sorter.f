@@ -1,0 +1,1 @@
+dv/unit/sorter/tb_rz_weight_sorter.sv

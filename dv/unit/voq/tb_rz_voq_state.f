@@ -1,0 +1,1 @@
+dv/unit/voq/tb_rz_voq_state.sv
