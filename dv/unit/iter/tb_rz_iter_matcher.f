@@ -1,0 +1,1 @@
+dv/unit/iter/tb_rz_iter_matcher.sv
