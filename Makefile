@@ -48,12 +48,15 @@ lint-slang-%:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
+# The N x N loops of the large build exceed read_slang's default unroll limit
+SLANG_UNROLL := --unroll-limit 1000000
+
 elab: $(foreach b,$(BUILDS),elab-$(b))
 	@echo "elab: all builds clean"
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/rz_$*.f --top rz_top; \
+	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(SLANG_UNROLL) -f rtl/rz_$*.f --top rz_top; \
 	  script syn/elab_checks.ys"
 
 # -----------------------------------------------------------------------------

@@ -104,7 +104,8 @@ carries one acknowledgment.
 
 A slot lasts SLOT_LEN cycles. The first cycle of a slot is its boundary, in
 which slot_start_o is high and slot_count_o shows the new slot number. The
-first boundary is the first cycle after reset ends, with slot number 0. Slot
+first boundary is the second cycle in which rst_ni is high, with slot number
+0. Slot
 numbers count up by one and wrap at 2^17.
 
 A frame lasts K slots. While the scheduler is enabled, every K-th boundary is
@@ -631,7 +632,10 @@ changes the shadow only. At every frame boundary the shadows are checked and,
 if legal, become active from the cycle after the boundary cycle. The new
 values govern the frame that starts at that boundary, including its first
 slot's length. A write that completes in the frame boundary cycle itself waits
-for the next frame boundary. While the active ENABLE is 0, every write is
+for the next frame boundary. A SLOT_LEN that becomes active while the
+scheduler is disabled governs the running slot, which ends once it has lasted
+the new length, or in the next cycle if it already has. While the active ENABLE
+is 0, every write is
 checked at once and, if legal, becomes active two cycles after it completes,
 so the scheduler can be set up and enabled with no frame running. Clearing ENABLE takes effect at the
 next frame boundary.

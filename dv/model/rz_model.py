@@ -14,7 +14,7 @@ output that no candidate explains.
 
 Where the specification leaves a point open, the model reads it as follows.
 
-* The boundary of slot 0 is the first cycle with rst_ni high.
+* The boundary of slot 0 is the second cycle with rst_ni high.
 * A slot's length is fixed at its boundary: the active SLOT_LEN, or at a
   frame boundary the set applied there. Every rule evaluated at a frame
   boundary uses the set applied there.
@@ -1176,7 +1176,7 @@ class Model:
     def start_run(self, cycle):
         self.running = True
         self.run_cycle = cycle
-        self.next_boundary = cycle
+        self.next_boundary = cycle + 1
         self.lfsr = self.active.lfsr_seed
 
     # ------------------------------------------------------------ reporting
@@ -1995,7 +1995,13 @@ class Model:
             if not self._at(self.active_line, c).enable:
                 if config_legal(self.shadow, self.n):
                     if self.shadow != self.active:
-                        self._activate(self.shadow.copy(), c + 1)
+                        old_len = self.active.slot_len
+                        self._activate(self.shadow.copy(), c + 2)
+                        # A new SLOT_LEN governs the running slot from c + 2 (3.1)
+                        if (self.running and self.slot_cycle is not None
+                                and self.active.slot_len != old_len
+                                and self.next_boundary > c + 2):
+                            self.next_boundary = max(c + 3, self.slot_cycle + self.active.slot_len)
                 else:
                     self.log.error(c, ERR_CFG)
                     self._status_event(c)
