@@ -51,8 +51,13 @@ lint-slang-%:
 # The N x N loops of the large build exceed read_slang's default unroll limit
 SLANG_UNROLL := --unroll-limit 1000000
 
-elab: $(foreach b,$(BUILDS),elab-$(b))
-	@echo "elab: all builds clean"
+# The large build needs over 14 GB and 20 minutes to elaborate, so CI
+# elaborates the small and formal builds, which hold every unit, and
+# elab-large runs before a release.
+ELAB_BUILDS := small formal
+
+elab: $(foreach b,$(ELAB_BUILDS),elab-$(b))
+	@echo "elab: small and formal builds clean"
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -62,7 +67,9 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-sw test-unit test-top
+test: test-sw
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	  --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
 	@echo "test: all suites passed"
 
 test-sw:

@@ -1,3 +1,4 @@
+rtl/assert/rz_greedy_matcher_checker.sv
 rtl/assert/rz_iter_matcher_checker.sv
 rtl/assert/rz_voq_state_checker.sv
 rtl/assert/rz_weight_sorter_checker.sv

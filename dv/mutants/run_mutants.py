@@ -46,7 +46,11 @@ def run_one(row, build_root):
     lines = open(target, encoding="utf-8").read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # Edits above the line move it; follow the text when it is unique
+        matches = [k for k, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(target, "w", encoding="utf-8") as handle:

@@ -143,7 +143,8 @@ def main():
         print("run_tests: no test selected")
         return 1
 
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (k[2], k[0]))
+    # Largest builds first, so that the long compile overlaps the small ones
+    keys = sorted({t.build_key for t in tests}, key=lambda k: (-k[2], k[0]))
     built = {}
     build_jobs = max(1, args.jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=2) as pool:
