@@ -29,7 +29,8 @@ SLOT = 16
 
 
 def boundary(slot):
-    return RUN + SLOT * slot
+    # slot 0 starts in the second cycle with rst_ni high (section 3.1)
+    return RUN + 1 + SLOT * slot
 
 
 def rep(cycle, port_in, kind, port_out=0, value=0):
@@ -40,10 +41,13 @@ def rep(cycle, port_in, kind, port_out=0, value=0):
 def preamble(n, guard=2, frame=8, lookahead=5, age_limit=None, ctrl=None, enable_at=60):
     """Reset, fast start command, resynchronization and a short greedy frame.
 
-    ACK_TIMEOUT = 1 makes slot 1 mark every port, so the start command (tag 0)
-    goes out at the boundary of slot 2 (cycle 36) and its acknowledgment in
-    cycle 40 releases every port at slot 3 (cycle 52). ACK_TIMEOUT goes back
-    to 32 once slot 1 has passed."""
+    Slot 0 starts in cycle 5. Writes while disabled are active two cycles
+    after they complete (section 11.2), so ACK_TIMEOUT = 1 is active from
+    cycle 7 and slot 1 (cycle 21) marks every port. The start command (tag 0)
+    goes out at the boundary of slot 2 (cycle 37) and its acknowledgment in
+    cycle 40 releases every port at slot 3 (cycle 53). ACK_TIMEOUT goes back
+    to 32 once slot 1 has passed. An enable written in cycle 60 is active
+    from cycle 62, so slot 4 (cycle 69) is the first frame boundary."""
     lines = [f"N {n}", "RESET 0", f"RUN {RUN}", f"READY {RUN} 1",
              "W 5 0x02c 0x1 0xf",
              f"W 6 0x018 {guard:#x} 0xf",
@@ -478,19 +482,19 @@ def test_voq_emptied_before_frame_boundary():
 
 
 def test_discard_in_serve_cycle_precedes_serve():
-    # serve cycle of slot 14 is 229: a discard of all 3 cells in that cycle
+    # serve cycle of slot 14 is 230: a discard of all 3 cells in that cycle
     # leaves nothing to grant to input 1
-    lines = greedy_lines() + [rep(229, 1, rm.KIND_DISCARD, 1, 3), "ACK 220 1", "END 240"]
+    lines = greedy_lines() + [rep(230, 1, rm.KIND_DISCARD, 1, 3), "ACK 220 1", "END 240"]
     model = run_free(lines)
     assert [g[2:] for g in predicted(model, "GRANT")] == [(2, 2)]
 
 
 def test_arrival_in_serve_cycle_waits():
-    # (2,2) empties with the grant of cycle 230; an arrival accepted in the
-    # serve cycle 245 is not served there, but in 261
-    lines = greedy_lines() + [rep(245, 2, rm.KIND_ARRIVAL, 2, 1), "ACK 220 1", "END 270"]
+    # (2,2) empties with the grant of cycle 231; an arrival accepted in the
+    # serve cycle 246 is not served there, but in 262
+    lines = greedy_lines() + [rep(246, 2, rm.KIND_ARRIVAL, 2, 1), "ACK 220 1", "END 270"]
     grants = [(c, i, j) for c, _, i, j in predicted(run_free(lines), "GRANT")]
-    assert grants == [(230, 1, 1), (230, 2, 2), (246, 1, 1), (262, 1, 1), (262, 2, 2)]
+    assert grants == [(231, 1, 1), (231, 2, 2), (247, 1, 1), (263, 1, 1), (263, 2, 2)]
 
 
 def test_tag_skip_rule():
@@ -513,7 +517,7 @@ def test_late_ack_and_release():
     lines = preamble(4)
     lines = [line for line in lines if line != "ACK 40 0"] + ["ACK 60 0", "END 100"]
     model = run_free(lines)
-    # in time only before the boundary of slot 3 (cycle 52)
+    # in time only before the boundary of slot 3 (cycle 53)
     assert model.read_values(99, rm.REG_ERR_STATUS) == {1 << rm.ERR_LATE_ACK}
     assert not any(model.branches[0].busy)
 
@@ -549,14 +553,14 @@ def test_reports_dropped_while_resync_high():
 
 
 def test_stale_grant_margin():
-    # (1,1) is granted in cycles 230, 246 and 262 and is empty after the serve
-    # of cycle 261. A discard presented in cycle 240 and accepted in 263 waited
-    # through the grants of 246 and 262: an excess of 4 is beyond that margin
+    # (1,1) is granted in cycles 231, 247 and 263 and is empty after the serve
+    # of cycle 262. A discard presented in cycle 240 and accepted in 264 waited
+    # through the grants of 247 and 263: an excess of 4 is beyond that margin
     base = greedy_lines() + ["ACK 220 1"]
-    model = run_free(base + [f"REP 263 1 {(1 << 29) | (1 << 17) | 4:#x} 240", "END 300"])
+    model = run_free(base + [f"REP 264 1 {(1 << 29) | (1 << 17) | 4:#x} 240", "END 300"])
     assert model.read_values(299, rm.REG_ERR_STATUS) == {1 << rm.ERR_UNDERFLOW}
     # a discard of 2 cells has excess 2, within the margin: stale grant
-    model = run_free(base + [f"REP 263 1 {(1 << 29) | (1 << 17) | 2:#x} 240", "END 300"])
+    model = run_free(base + [f"REP 264 1 {(1 << 29) | (1 << 17) | 2:#x} 240", "END 300"])
     assert model.read_values(299, rm.REG_ERR_STATUS) == {1 << rm.ERR_STALE_GRANT}
 
 
@@ -570,21 +574,41 @@ def test_illegal_write_while_disabled():
     assert model.read_values(79, rm.REG_FRAME_LEN) == {4}
 
 
+def test_write_active_two_cycles_after_while_disabled():
+    # while ENABLE is 0 a legal write completing in cycle 60 is active from
+    # cycle 62 (section 11.2): ACT_FRAME_LEN still reads 8 in cycle 61
+    model = run_free(preamble(4) + ["W 60 0x014 0x6 0xf", "END 80"])
+    assert model.read_values(61, rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {8}
+    assert model.read_values(62, rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {6}
+    assert model.read_values(79, rm.REG_STATUS) == {0}
+
+
+def test_slot_len_while_disabled_governs_running_slot():
+    # slot 3 starts in cycle 53. SLOT_LEN = 32 written in cycle 56 is active
+    # from 58 and governs slot 3, which ends after 32 cycles: slot 4 at 85.
+    # SLOT_LEN = 16 written in 105 is active from 107, when slot 4 has lasted
+    # 22 cycles already, so slot 4 ends in the next cycle: slot 5 at 108,
+    # slot 6 at 124 (section 11.2)
+    lines = preamble(4) + ["W 56 0x010 0x20 0xf", "W 105 0x010 0x10 0xf", "END 130"]
+    slots = [c for c, *_ in predicted(run_free(lines), "SLOT")]
+    assert slots == [boundary(s) for s in range(4)] + [85, 108, 124]
+
+
 def test_counter_read_window():
     lines = preamble(4) + ["END 100"]
     model = run_free(lines)
-    # the start command was accepted in cycle 36: a read in 37 may or may not
+    # the start command was accepted in cycle 37: a read in 38 may or may not
     # see it, a read READ_LATENCY cycles later must
-    assert model.read_values(37, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {0, 1}
-    assert model.read_values(37 + rm.READ_LATENCY + 1, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {1}
+    assert model.read_values(38, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {0, 1}
+    assert model.read_values(38 + rm.READ_LATENCY + 1, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {1}
 
 
 def undecided_lines():
     # AGE_LIMIT = 3: (0,0) arrives in slot 4, so its urgent condition begins in
     # slot 7, the snapshot slot, well inside D_FLAG = 104 cycles. (1,0) is
-    # longer but arrives in slot 6.
+    # longer but arrives in slot 6 (from cycle 101).
     lines = preamble(4, age_limit=3, ctrl=0x1)
-    lines += [rep(70, 0, rm.KIND_ARRIVAL, 0, 1), rep(100, 1, rm.KIND_ARRIVAL, 0, 5)]
+    lines += [rep(70, 0, rm.KIND_ARRIVAL, 0, 1), rep(101, 1, rm.KIND_ARRIVAL, 0, 5)]
     return lines
 
 
@@ -599,7 +623,7 @@ def frame_outputs(extra):
     for slot in range(14):
         lines.append(f"SLOT {boundary(slot)} {slot} {int(slot in (4, 12))}")
     lines += [f"RESYNC {11 + i} {i} 0" for i in range(4)]
-    lines += ["CMDV 36 0", "CMD 36 0 0xf 0xf -"]
+    lines += [f"CMDV {boundary(2)} 0", f"CMD {boundary(2)} 0 0xf 0xf -"]
     return lines + extra
 
 
