@@ -667,8 +667,10 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
     requests = []
     releases = 0
     expiries = 0
+    switched = set()
 
     def switch(i):
+        switched.add(i)
         target, old = state.reserve[i], state.lock[i]
         state.lock[i] = target
         state.count[i] = 0
@@ -714,7 +716,8 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
             continue
         if state.in_state[i] == IDLE:
             start, exclude = state.in_ptr[i], busy_out
-        elif state.reserve[i] < 0 and occ[i * n + state.lock[i]] < threshold:
+        elif (state.reserve[i] < 0 and i not in switched
+              and occ[i * n + state.lock[i]] < threshold):
             start = (state.lock[i] + 1) % n
             exclude = busy_out | (1 << state.lock[i])
         else:
