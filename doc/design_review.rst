@@ -37,7 +37,7 @@ fabric time.
      - Keys hold stamps compared wrap-safe, so time changes no key. Urgent
        and saturated are sticky flags set once by the sweep, which pauses
        during the hold and while the backlog is full.
-     - TBD
+     - Unit tests voq_sweep_bound and voq_backlog_stress; sorter unit test drain figure; top test greedy_age
    * - R2
      - VOQ (0,1) gets 3 cells at slot 0 and VOQ (0,2) one at slot 5. Stamping
        at the serve made (0,2) look older after (0,1) was served, and head age
@@ -45,14 +45,14 @@ fabric time.
      - High
      - A head report carries the true arrival stamp of the new head. Wait is
        measured per cell from its arrival report to its grant.
-     - TBD
+     - Top test greedy_age (head reports and the per-cell wait check of every top test)
    * - R3
      - THRESHOLD 3, input 0 locked to output 2 with 2 cells left. The early
        search found (0,2) itself and reserved an output that then idled.
      - Medium
      - The early search masks the locked output and starts after it. The
        reserved output keeps serving its kept connection until the switch.
-     - TBD
+     - Unit test async_all (reservation and switch cases)
    * - R4
      - Asynchronous mode, L 10, acknowledgments about L slots after issue,
        about one lock per slot. Four outstanding commands blocked new locks
@@ -60,7 +60,7 @@ fabric time.
      - High
      - Tagged commands with per-port tag records, up to 64 outstanding, and
        one pending change set that merges changes while they cannot go out.
-     - TBD
+     - Unit test seq_all (64 outstanding commands, merging); top test async_heavy
    * - R5
      - Input 1 released from output 3, three cells arrive, and it relocks
        output 3 over its kept connection. A command and a guard were spent on
@@ -68,7 +68,7 @@ fabric time.
      - Medium
      - A lock equal to the current connection changes nothing and sends no
        command.
-     - TBD
+     - Unit test async_all (lock on the kept connection)
    * - R6
      - VOQ (3,5) with one cell. A serve and a discard of one in the same cycle
        granted a discarded cell and raised a false underflow. A 45-cycle hold
@@ -77,7 +77,7 @@ fabric time.
      - The order in a cycle is discard, serve, arrival. The hold lasts at most
        8 cycles and no serve falls in it. An excess within the grants issued
        while the discard waited is a stale-grant event.
-     - TBD
+     - Unit test voq_corner_cases (same-cycle discard and serve, stale grant); sorter unit test drain figure
    * - R7
      - A lock, a discard and a release inside the guard made a second command
        name ports still reconfiguring. A fabric not ready for three slots let
@@ -87,7 +87,7 @@ fabric time.
      - Per-port busy state from the map change until the guard has passed and
        the acknowledgment has arrived. Busy ports get no grant and take no
        part in matching, arbitration or release.
-     - TBD
+     - Unit test seq_all; top tests report_busy_port, fabric_not_ready and ack_late
    * - R8
      - A stray acknowledgment was credited to the oldest command, so its ports
        were granted while still moving and every later acknowledgment was off
@@ -97,7 +97,7 @@ fabric time.
        After reset the block waits ACK_TIMEOUT slots and disconnects every
        port. RESEND resends the map. Line cards report their contents again
        after a reset.
-     - TBD
+     - Top tests ack_wrong_tag, ack_lost_resend and reset_mid_traffic
    * - R9
      - AGE_LIMIT 0 as "off" with length weight starved a one-cell VOQ behind
        two VOQs always at key 2. SERVICE_CAP 0 released every lock inside its
@@ -105,13 +105,13 @@ fabric time.
      - High
      - AGE_LIMIT and SERVICE_CAP must be at least 1, checked at apply time.
        The starvation guard is always on.
-     - TBD
+     - Top test illegal_cfg (listed as a known issue)
    * - R10
      - One-cycle sorter reinsertion at N 64 added up to 2.3 to 2.95 ns against
        2.35 ns.
      - Medium
      - Two-stage reinsertion (fetch, then insert) at one entry per cycle.
-     - TBD
+     - Sorter unit test (two-stage insert at one entry per cycle); timing by make synth
    * - R11
      - Asynchronous mode at N 64 and load 0.9 leaves about 4.5 % of outputs
        free, so a released input's first request usually fails. The plan's
@@ -120,21 +120,21 @@ fabric time.
      - The rematch figure is release to decision of the released input's
        first round, within 8 cycles. The release-to-lock distribution in slots
        is reported beside it.
-     - TBD
+     - Unit test async_all (decision by B + 8); top test async_heavy prints the release-to-lock distribution
    * - R12
      - About three million cells at N 64 and 195,000 at N 16, too many to
        route whole.
      - Medium
      - Stamp keys remove the age subtractors and one tree bank serves grant
        and accept. Layout runs at reduced size or unit by unit.
-     - TBD
+     - make synth and make pnr figures in the README
    * - R13
      - Throughput at N 64 from empty VOQs needed about 74 frames, and the
        asynchronous delay at N 64 about 3.7 million cycles, over the CI time.
      - Medium
      - VOQs are preloaded, about ten frames are measured at N 64, the polling
        formula is compared at N 16, and long runs are a release target.
-     - TBD
+     - Top target tests at N = 64 with preloaded VOQs; top test async_mean_delay at N = 16
    * - S1
      - A line card cannot tell a reset from backpressure. After a reset its
        500 reported cells are either never reported again or, if it reports
@@ -142,7 +142,7 @@ fabric time.
      - High
      - rep_resync_o per input, high from reset until a resync report. Other
        reports are dropped until then, and the contents follow.
-     - TBD
+     - Top test reset_mid_traffic; unit test voq_corner_cases
    * - S2
      - SLOT_LEN 16, a connection changing at the next boundary. A cell granted
        in the last slot crossed while the fabric was already reconfiguring.
@@ -150,7 +150,7 @@ fabric time.
      - A granted cell crosses in the next slot. A command goes out at the
        earliest one slot after the map change, and grants resume one slot
        before the guard ends.
-     - TBD
+     - Fabric model of the top testbench (no cell crosses a reconfiguring port) in every top test; unit test seq_all
    * - S3
      - The acknowledgment of command 5 is lost. Command 6's acknowledgment was
        a wrong tag, and so was that of the resent map, so every port stayed
@@ -159,7 +159,7 @@ fabric time.
      - An acknowledgment of any outstanding tag retires every older command.
        Ports of skipped commands stay busy until a later command includes
        them, and the skip is flagged.
-     - TBD
+     - Top test ack_lost_resend; unit test seq_all (skip rule)
    * - S4
      - Asynchronous mode, SERVICE_CAP 8. Input 1 has urgent cells for outputs
        0 and 1, which inputs 0 and 2 relock in the very round they release
@@ -168,7 +168,7 @@ fabric time.
      - High
      - An urgent request is repeated until it is granted, and a release moves
        both pointers past the released pair.
-     - TBD
+     - Unit test async_all (starvation case of two urgent VOQs)
    * - S5
      - Greedy, N 64, K 200, L 10. Two rival VOQs hold 20,000 cells older than
        the single cell of (0,0). Ordering urgent VOQs by head age let them win
@@ -177,7 +177,7 @@ fabric time.
      - Urgent VOQs compare by the service stamp, the slot of the last grant or
        of becoming nonempty, so each rival wins at most once ahead of a
        waiting VOQ.
-     - TBD
+     - Wait bound of the interface specification, section 14; per-cell wait check of every top test
    * - S6
      - Age weight. The snapshot slot's serve of a VOQ with 4,000-slot-old
        cells restamped it to the current slot, so it lost to a 10-slot-old
@@ -185,4 +185,4 @@ fabric time.
      - Medium
      - A serve keeps the head stamp until the head report arrives. Urgency
        uses the service stamp, and HS_SAT is set from the reported stamp.
-     - TBD
+     - Unit test voq_corner_cases (serve keeps the head stamp); top test greedy_age

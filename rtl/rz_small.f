@@ -1,0 +1,2 @@
+-GN_PORTS=16
+-f rtl/rz_files.f
