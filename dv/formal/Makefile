@@ -1,0 +1,75 @@
+# =============================================================================
+# Makefile : SymbiYosys proofs and cover traces at N = 4
+# =============================================================================
+
+ifndef BUILD
+$(error BUILD must name an absolute build folder outside the repository)
+endif
+
+SBY  ?= sby
+JOBS ?= 4
+
+export TMPDIR := /tmp
+
+# Runs as group.task, longest first so that the parallel slots stay busy
+RUNS := greedy_maximal.main \
+        permutation.greedy \
+        reach.greedy \
+        reach.seq \
+        permutation.async \
+        permutation.iter \
+        permutation.seq \
+        async_lock.main \
+        progress.async \
+        progress.seq \
+        seq_guard.main \
+        voq_grant.main \
+        reach.async \
+        reach.iter \
+        reach.voq
+
+# -----------------------------------------------------------------------------
+# Top level
+# -----------------------------------------------------------------------------
+.PHONY: all runs check clean $(RUNS)
+
+all:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -j$(JOBS) runs
+	@$(MAKE) --no-print-directory check
+
+runs: $(RUNS)
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+# A run never stops the others. Its verdict is read back by check, so a
+# crash, a timeout or a missing status file counts as a failure there.
+group = $(word 1,$(subst ., ,$1))
+task  = $(filter-out main,$(word 2,$(subst ., ,$1)))
+
+$(RUNS):
+	@rm -f $(BUILD)/$@.rc
+	@echo "formal: $@ started"
+	@$(SBY) -f -d $(BUILD)/$@ $(call group,$@).sby $(call task,$@) > $(BUILD)/$@.log 2>&1; \
+	  echo $$? > $(BUILD)/$@.rc
+	@echo "formal: $@ $$(cut -d' ' -f1 $(BUILD)/$@/status 2>/dev/null || echo ERROR)"
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+check:
+	@failed=0; \
+	printf '%-22s %-8s %s\n' run status seconds | tee $(BUILD)/summary.txt; \
+	for run in $(RUNS); do \
+	  rc=$$(cat $(BUILD)/$$run.rc 2>/dev/null || echo none); \
+	  status=$$(cut -d' ' -f1 $(BUILD)/$$run/status 2>/dev/null || echo MISSING); \
+	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/$$run.log | tail -n 1); \
+	  printf '%-22s %-8s %s\n' $$run $$status $$seconds | tee -a $(BUILD)/summary.txt; \
+	  if [ "$$rc" != 0 ] || [ "$$status" != PASS ]; then failed=1; fi; \
+	done; \
+	if [ $$failed != 0 ]; then echo "formal: FAILED (logs in $(BUILD))"; exit 1; fi; \
+	echo "formal: all runs passed"
+
+clean:
+	rm -rf $(BUILD)

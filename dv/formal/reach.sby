@@ -1,0 +1,44 @@
+# =============================================================================
+# reach.sby : cover traces for the proof antecedents
+# =============================================================================
+# Every cover must be reached from reset within the depth. An unreached cover
+# means a proof above it may hold vacuously, so it fails the run.
+
+[tasks]
+greedy
+iter
+async
+voq
+seq
+
+[options]
+mode cover
+timeout 480
+greedy: depth 32
+iter: depth 12
+async: depth 36
+voq: depth 6
+seq: depth 40
+
+[engines]
+greedy: smtbmc yices
+iter: smtbmc yices
+async: smtbmc yices
+voq: smtbmc yices
+seq: smtbmc yices
+
+[script]
+greedy: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_greedy_matcher_formal.sv --top rz_greedy_matcher_formal
+iter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_iter_matcher_formal.sv --top rz_iter_matcher_formal
+async: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_async_engine_formal.sv --top rz_async_engine_formal
+voq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_voq_state_formal.sv --top rz_voq_state_formal
+seq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_reconfig_seq_formal.sv --top rz_reconfig_seq_formal
+prep
+
+[files]
+rtl ../../rtl
+greedy: rz_greedy_matcher_formal.sv
+iter: rz_iter_matcher_formal.sv
+async: rz_async_engine_formal.sv
+voq: rz_voq_state_formal.sv
+seq: rz_reconfig_seq_formal.sv

@@ -1,0 +1,90 @@
+# Formal Proofs
+
+## 1 Design
+
+The formal build proves the scheduler's safety and progress properties at
+N = 4 with SymbiYosys. Each unit under proof is instantiated whole, through its
+interfaces, in a harness (rz_<unit>_formal.sv). The harness drives every unit
+input freely except where a neighbouring unit gives a guarantee in the
+Interface Specification, and each such assumption sits in a comment with its
+section. Every proof is a full proof by k-induction with the smtbmc engine.
+Bounded proofs are not used.
+
+A harness also asserts induction helpers. These are invariants of the unit
+that make the induction close at a short depth, such as the slot position of
+each pipeline stage or the equality of a harness count with the unit's own
+counter. They are proved together with the properties, so a wrong helper fails
+the run instead of weakening it.
+
+## 2 Running
+
+The proofs are run with `make formal` from the repository root, or with
+`make -C dv/formal BUILD=<absolute build folder>`. Up to four runs execute at
+once (JOBS). Each run writes its SymbiYosys folder and log under the build
+folder, and `summary.txt` there lists the status and wall time of every run.
+The target fails unless every run reports PASS. A counterexample, an
+inconclusive induction (UNKNOWN), a timeout of 480 s, a tool error and a
+missing status all count as failures.
+
+## 3 Properties
+
+The proved properties are listed in the following table. The depth is the
+induction length in cycles.
+
+| Group file | Task | Unit | Property | Depth | Solver |
+|---|---|---|---|---|---|
+| permutation.sby | greedy | rz_greedy_matcher | A delivered matching is a partial permutation | 19 | yices |
+| permutation.sby | iter | rz_iter_matcher | A delivered matching is a partial permutation | 8 | yices |
+| permutation.sby | async | rz_async_engine | A connect set is a partial permutation | 12 | yices |
+| permutation.sby | seq | rz_reconfig_seq | The connection map and every command map are partial permutations | 4 | bitwuzla |
+| greedy_maximal.sby | | rz_greedy_matcher | A delivered matching is maximal over the frozen lists, leaves busy ports out and pairs only nonempty VOQs | 19 | yices |
+| async_lock.sby | | rz_async_engine | A connect names an output that no other input holds by a lock or reservation, and the connecting input holds it by a lock | 12 | yices |
+| voq_grant.sby | | rz_voq_state | A grant in cycle S + 1 is given exactly when the served VOQ holds a cell after the discards of cycle S | 3 | yices |
+| seq_guard.sby | | rz_reconfig_seq | A port named in a command is busy and unserved from the presentation until max(1, L - 1) boundaries after the acceptance, and was not served in the slot before the acceptance | 4 | bitwuzla |
+| progress.sby | async | rz_async_engine | A lock is released after at most SERVICE_CAP grants, and a locked, unbusy input whose VOQ is empty after the serve is released in that slot and takes part in its round, or switches to its reservation | 12 | yices |
+| progress.sby | seq | rz_reconfig_seq | A port whose command was acknowledged in time, and which did not change again, leaves the busy state at the boundary max(1, L - 1) boundaries after the acceptance | 4 | bitwuzla |
+
+The cover runs in reach.sby show that the antecedents of these properties
+occur. Each harness has its own task, and every cover must be reached from
+reset within the depth of the task.
+
+## 4 Assumptions
+
+The assumptions of each harness are listed in the following table. Section
+numbers refer to the Interface Specification.
+
+| Harness | Assumption | Section |
+|---|---|---|
+| All | Reset is asserted in the first cycle | 12 |
+| rz_greedy_matcher_formal | Each frozen list names every output once, rank is its inverse, and keys are sorted greatest first | 7.2 |
+| rz_greedy_matcher_formal | Lists stay fixed, and frozen stays high, from the first frozen cycle until the matcher releases them | 7.1 |
+| rz_iter_matcher_formal | None beyond reset | |
+| rz_async_engine_formal | Slot boundaries are at least MIN_SLOT_LEN cycles apart | 3.1, 11.3 |
+| rz_async_engine_formal | Serve results come only in cycle B + 2, and grants only for connected, unbusy inputs | 3.2, 6 |
+| rz_async_engine_formal | The map is a partial permutation, and the map and busy ports change only at boundaries | 10.1 |
+| rz_async_engine_formal | Asynchronous mode starts and stops in the cycle after a boundary, and locks load as it starts | 3.1, 9.1, 11.2 |
+| rz_async_engine_formal | SERVICE_CAP and THRESHOLD are constant, with SERVICE_CAP of at least 1 | 11.3, 14.1 |
+| rz_voq_state_formal | None beyond reset. Reports, serves, the hold and the configuration are free, with no bound on counts | |
+| rz_reconfig_seq_formal | The configuration is legal and constant apart from ENABLE and MODE, which change after a frame boundary or while disabled | 11.2, 11.3 |
+| rz_reconfig_seq_formal | Matchings and connect sets are partial permutations | 7.3, 8, 9.3 |
+| rz_reconfig_seq_formal | Connect sets arrive in cycle B + 8 | 9.3 |
+
+The matcher latency rule of section 11.3 is not assumed, because matchings may
+arrive at any time in the sequencer harness. The cover run of the sequencer
+alone limits K to 4 and ACK_TIMEOUT to 3, so that its traces fit the depth.
+
+## 5 Limits
+
+The properties hold for the units as instantiated at N = 4 and are not proved
+for the large or small builds. The weight sorter and the register unit have no
+harness. The async engine harness takes the connection map and the serve
+results as free inputs within the assumptions above, so it does not prove that
+a locked input is connected to its lock output, which the sequencer provides.
+The sequencer harness reads the start and resend marking from the unit itself
+when it decides that a port changed.
+
+## 6 Results
+
+Every run passes. The whole set took between 78 s and 117 s of wall time with
+four jobs on a shared eight-core machine, depending on its load (make formal).
+The longest run is greedy_maximal.sby, at 44 s to 82 s.
