@@ -646,7 +646,8 @@ next frame boundary.
 The shadow set is legal when every rule in the following table holds. An
 illegal set is not applied, the active values stay, and a configuration error
 is raised. The set is checked again at every later frame boundary, but the
-error is raised only once for each write that left the set illegal.
+error is raised only at the first failing check after a shadow register is
+written, and not again until a shadow register is written again.
 
 ==================================================================  ===========================
 Rule                                                                Reason
