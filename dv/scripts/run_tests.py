@@ -25,8 +25,13 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-O2", "--unroll-count", "8",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-CFLAGS", "-O1 -fno-var-tracking",
+    "-CFLAGS", "-fno-var-tracking",
 ]
+# The large build's C++ holds functions so big that optimizing them takes the
+# compiler most of an hour, so it is compiled without optimization.
+CXX_OPT_SMALL = "-O1"
+CXX_OPT_LARGE = "-O0"
+LARGE_PORTS = 64
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
@@ -83,7 +88,8 @@ def build(build_root, key, coverage, jobs):
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
            "-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
            "--top-module", tb_top, f"-GN_PORTS={n_ports}",
-           "--Mdir", out, "-o", tb_top]
+           "--Mdir", out, "-o", tb_top,
+           "-CFLAGS", CXX_OPT_LARGE if n_ports >= LARGE_PORTS else CXX_OPT_SMALL]
     if coverage:
         cmd += COVERAGE_FLAGS
     start = time.time()
