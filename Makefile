@@ -29,7 +29,7 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 all: lint elab test
 
 # What continuous integration runs
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -70,7 +70,15 @@ elab-%:
 test: test-sw
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
+	$(PYTHON) dv/model/check_half_max.py $(GREEDY_TRACES)
+	$(PYTHON) dv/model/check_half_max.py --random 300 --ports 16 --seed half_max_random
+	$(PYTHON) dv/model/polling.py --ports 16 --guard 10 --load 0.9 \
+	  --cells $(BUILD)/runs/top_async_mean_delay_n16_amber_fox/cells.log
 	@echo "test: all suites passed"
+
+GREEDY_TRACES := $(foreach r,greedy_basic_n16_amber_fox greedy_basic_n16_cobalt_heron \
+                   greedy_equal_weights_n16_amber_fox greedy_age_n16_quiet_river, \
+                   $(BUILD)/runs/top_$(r)/trace.log)
 
 test-sw:
 	$(PYTHON) dv/scripts/check_header.py rtl/rz_pkg.sv sw/rz_regs.h

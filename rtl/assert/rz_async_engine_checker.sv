@@ -206,4 +206,76 @@ module rz_async_engine_checker
     slot_cycle == 8'd9 && round_started_q && link.active |-> connect_seen_q)
   else $error("active slot ended its round without connect_valid");
 
+  // ---------------------------------------------------------------------------
+  // Held outputs and lock service
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < N_PORTS; k++) begin : g_connect_hold
+    logic held_by_other;
+
+    always_comb begin
+      held_by_other = 1'b0;
+      for (int i = 0; i < N_PORTS; i++) begin
+        if (i != k) begin
+          held_by_other |= (input_locked_q[i] && (lock_output_q[i] == link.connect_output[k])) ||
+                           (input_reserved_q[i] && (reserve_output_q[i] == link.connect_output[k]));
+        end
+      end
+    end
+
+    a_connect_not_held_by_other :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link.connect_valid && link.connect[k] |-> !held_by_other);
+
+    a_connect_is_lock :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link.connect_valid && link.connect[k]
+      |-> input_locked_q[k] && (lock_output_q[k] == link.connect_output[k]));
+  end
+
+  // Grants of the current lock, counted from the serve results. A lock starts
+  // when the input locks or switches to a new output.
+  logic [N_PORTS-1:0]             was_locked_q;
+  logic [N_PORTS-1:0][PORT_W-1:0] was_output_q;
+  logic [N_PORTS-1:0][   CFG_W:0] lock_grants_q;
+  logic [N_PORTS-1:0][   CFG_W:0] lock_grants;
+  logic [N_PORTS-1:0]             empty_check_q;
+
+  always_comb begin
+    for (int i = 0; i < N_PORTS; i++) begin
+      lock_grants[i] = (input_locked_q[i] &&
+                        (!was_locked_q[i] || (lock_output_q[i] != was_output_q[i])))
+                     ? '0 : lock_grants_q[i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      was_locked_q  <= '0;
+      was_output_q  <= '0;
+      lock_grants_q <= '0;
+      empty_check_q <= '0;
+    end else begin
+      was_locked_q <= input_locked_q;
+      was_output_q <= lock_output_q;
+      for (int i = 0; i < N_PORTS; i++) begin
+        lock_grants_q[i] <= lock_grants[i] +
+                            (CFG_W + 1)'(input_locked_q[i] && serve.done && serve.granted[i]);
+        empty_check_q[i] <= serve.done && link.active && !link.load_locks && input_locked_q[i] &&
+                            !link.in_busy[i] && (serve.occupancy[i] == '0);
+      end
+    end
+  end
+
+  // The cap bound assumes SERVICE_CAP constant while a lock holds.
+  for (genvar i = 0; i < N_PORTS; i++) begin : g_lock_service
+    a_lock_within_cap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      input_locked_q[i] |-> lock_grants[i] < {1'b0, cfg.cfg.service_cap});
+
+    a_empty_lock_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      empty_check_q[i] |-> events.release_lock[i]
+                           && (!input_locked_q[i] || (lock_output_q[i] != was_output_q[i])));
+  end
+
 endmodule

@@ -2,9 +2,62 @@
 // rz_binds.sv : checker binds for simulation
 // =============================================================================
 
-bind rz_reconfig_seq rz_reconfig_seq_checker #(.N_PORTS(N_PORTS)) u_reconfig_seq_checker (.*);
+bind rz_reconfig_seq rz_reconfig_seq_checker #(
+    .N_PORTS(N_PORTS)
+) u_reconfig_seq_checker (
+    .*,
+    .serve_req_output(serve.req_output),
+    .mark_all(u_fabric_ctrl.mark_all)
+);
 bind rz_async_engine rz_async_engine_checker #(.N_PORTS(N_PORTS)) u_async_engine_checker (.*);
-bind rz_weight_sorter rz_weight_sorter_checker #(.N_PORTS(N_PORTS)) u_rz_weight_sorter_checker (.clk_i(clk_i), .rst_ni(rst_ni), .hold_i(keys.hold), .changed_i(keys.changed), .backlog_full_i(keys.backlog_full), .drained_i(keys.drained), .frozen_i(lists.frozen), .release_lists_i(lists.release_lists), .entry_output_i(lists.entry_output), .entry_key_i(lists.entry_key), .rank_i(lists.rank), .dirty_i(dirty_q), .insert_valid_i(insert_valid_q), .rank_valid_i(rank_valid_q));
+bind rz_weight_sorter rz_weight_sorter_checker #(
+    .N_PORTS(N_PORTS)
+) u_rz_weight_sorter_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .hold_i(keys.hold),
+    .changed_i(keys.changed),
+    .backlog_full_i(keys.backlog_full),
+    .drained_i(keys.drained),
+    .frozen_i(lists.frozen),
+    .release_lists_i(lists.release_lists),
+    .entry_output_i(lists.entry_output),
+    .entry_key_i(lists.entry_key),
+    .rank_i(lists.rank),
+    .dirty_i(dirty_q),
+    .insert_valid_i(insert_valid_q),
+    .rank_valid_i(rank_valid_q)
+);
 bind rz_voq_state rz_voq_state_checker #(.N_PORTS(N_PORTS)) u_voq_state_checker (.*);
-bind rz_iter_matcher rz_iter_matcher_checker #(.N_PORTS(N_PORTS)) u_iter_matcher_checker (.clk_i(clk_i), .rst_ni(rst_ni), .snap_i(snap.snap), .mode_i(snap.mode), .in_busy_i(snap.in_busy), .out_busy_i(snap.out_busy), .key_i(keys.key), .valid_i(result.valid), .match_valid_i(result.match_valid), .match_output_i(result.match_output));
-bind rz_greedy_matcher rz_greedy_matcher_checker #(.N_PORTS(N_PORTS)) u_greedy_checker (.clk_i(clk_i), .rst_ni(rst_ni), .snap_i(snap.snap), .mode_i(snap.mode), .in_busy_i(snap.in_busy), .out_busy_i(snap.out_busy), .frozen_i(lists.frozen), .release_i(lists.release_lists), .entry_output_i(lists.entry_output), .entry_key_i(lists.entry_key), .rank_i(lists.rank), .valid_i(result.valid), .match_valid_i(result.match_valid), .match_output_i(result.match_output));
+bind rz_iter_matcher rz_iter_matcher_checker #(
+    .N_PORTS(N_PORTS)
+) u_iter_matcher_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .snap_i(snap.snap),
+    .mode_i(snap.mode),
+    .in_busy_i(snap.in_busy),
+    .out_busy_i(snap.out_busy),
+    .key_i(keys.key),
+    .valid_i(result.valid),
+    .match_valid_i(result.match_valid),
+    .match_output_i(result.match_output)
+);
+bind rz_greedy_matcher rz_greedy_matcher_checker #(
+    .N_PORTS(N_PORTS)
+) u_greedy_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .snap_i(snap.snap),
+    .mode_i(snap.mode),
+    .in_busy_i(snap.in_busy),
+    .out_busy_i(snap.out_busy),
+    .frozen_i(lists.frozen),
+    .release_i(lists.release_lists),
+    .entry_output_i(lists.entry_output),
+    .entry_key_i(lists.entry_key),
+    .rank_i(lists.rank),
+    .valid_i(result.valid),
+    .match_valid_i(result.match_valid),
+    .match_output_i(result.match_output)
+);

@@ -102,6 +102,7 @@ module rz_iter_matcher_checker
   assert property (disable iff (!rst_ni) running_q && !valid_i |-> age_q < BOUND_AGE)
   else $error("rz_iter_matcher: no result within %0d cycles of the snapshot", BOUND);
 
+  a_result_partial_permutation :
   assert property (disable iff (!rst_ni) valid_i |-> !output_twice)
   else $error("rz_iter_matcher: one output matched to two inputs");
 

@@ -12,13 +12,17 @@ module rz_reconfig_seq_checker
     input logic clk_i,
     input logic rst_ni,
 
+    // Configuration
+    rz_cfg_if.seq cfg,
+
     // Time base and grants
-    input logic               slot_start_o,
-    input logic               frame_start_o,
-    input logic               snap_pulse,
-    input logic [N_PORTS-1:0] grant_valid_o,
-    input logic [N_PORTS-1:0] serve_req,
-    input logic               serve_done,
+    input logic                           slot_start_o,
+    input logic                           frame_start_o,
+    input logic                           snap_pulse,
+    input logic [N_PORTS-1:0]             grant_valid_o,
+    input logic [N_PORTS-1:0]             serve_req,
+    input logic [N_PORTS-1:0][PORT_W-1:0] serve_req_output,
+    input logic                           serve_done,
 
     // Map and busy state
     input logic [N_PORTS-1:0]             conn_valid,
@@ -40,7 +44,12 @@ module rz_reconfig_seq_checker
     input logic [N_PORTS-1:0][PORT_W-1:0] fab_cmd_conn_output_o,
     input logic [N_PORTS-1:0]             fab_cmd_in_mask_o,
     input logic [N_PORTS-1:0]             fab_cmd_out_mask_o,
-    input logic [  TAG_W-1:0]             fab_cmd_tag_o
+    input logic [  TAG_W-1:0]             fab_cmd_tag_o,
+
+    // Fabric acknowledgments
+    input logic             fab_ack_valid_i,
+    input logic [TAG_W-1:0] fab_ack_tag_i,
+    input logic             mark_all
 );
 
   localparam logic [COUNT_W-1:0] TAG_SPACE = COUNT_W'(1 << TAG_W);
@@ -187,5 +196,242 @@ module rz_reconfig_seq_checker
 
   a_connect_once :
   assert property (connect_take |-> slot_start_o || !connect_seen_q);
+
+  // ---------------------------------------------------------------------------
+  // Command map, guard window and busy exit
+  // ---------------------------------------------------------------------------
+  for (genvar j = 0; j < N_PORTS; j++) begin : g_cmd_output
+    logic [N_PORTS-1:0] cmd_holder;
+
+    for (genvar i = 0; i < N_PORTS; i++) begin : g_input
+      assign cmd_holder[i] = fab_cmd_conn_valid_o[i] && (fab_cmd_conn_output_o[i] == PORT_W'(j));
+    end
+
+    a_cmd_map_permutation :
+    assert property (fab_cmd_valid_o |-> $onehot0(cmd_holder));
+  end
+
+  // Side 0 holds the inputs and side 1 the outputs
+  typedef logic [1:0][N_PORTS-1:0] port_bits_t;
+
+  logic       [CFG_W-1:0]                         guard;
+  logic                                           accept;
+  logic                                           cmd_hold_q;
+  logic                                           presented;
+  port_bits_t                                     mask;
+  port_bits_t                                     busy;
+  port_bits_t                                     serve_now;
+  port_bits_t                                     this_slot;
+  port_bits_t                                     last_slot;
+  port_bits_t                                     slot_q;
+  port_bits_t                                     last_slot_q;
+  logic       [      1:0][N_PORTS-1:0][CFG_W-1:0] left_q;
+  port_bits_t                                     steady_q;
+
+  logic       [CFG_W-1:0]                         guard_len_q;
+
+  always_ff @(posedge clk_i) begin
+    guard_len_q <= cfg.cfg.guard_len;
+  end
+
+  assign guard = (cfg.cfg.guard_len > CFG_W'(2)) ? cfg.cfg.guard_len - 1'b1 : CFG_W'(1);
+  assign accept = fab_cmd_valid_o && fab_cmd_ready_i;
+  assign presented = fab_cmd_valid_o && !cmd_hold_q;
+  assign mask = {
+    {N_PORTS{fab_cmd_valid_o}} & fab_cmd_out_mask_o, {N_PORTS{fab_cmd_valid_o}} & fab_cmd_in_mask_o
+  };
+  assign busy = {out_busy, in_busy};
+
+  always_comb begin
+    serve_now = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      if (serve_req[i]) begin
+        serve_now[0][i]                   = 1'b1;
+        serve_now[1][serve_req_output[i]] = 1'b1;
+      end
+    end
+    this_slot = (slot_start_o ? '0 : slot_q) | serve_now;
+    last_slot = slot_start_o ? slot_q : last_slot_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmd_hold_q  <= 1'b0;
+      slot_q      <= '0;
+      last_slot_q <= '0;
+      left_q      <= '0;
+      steady_q    <= '0;
+    end else begin
+      cmd_hold_q  <= fab_cmd_valid_o && !fab_cmd_ready_i;
+      slot_q      <= this_slot;
+      last_slot_q <= last_slot;
+      for (int side = 0; side < 2; side++) begin
+        for (int p = 0; p < N_PORTS; p++) begin
+          if (accept && mask[side][p]) begin
+            left_q[side][p]   <= guard;
+            steady_q[side][p] <= 1'b1;
+          end else begin
+            if (slot_start_o && (left_q[side][p] != '0)) begin
+              left_q[side][p] <= left_q[side][p] - 1'b1;
+            end
+            if (cfg.cfg.guard_len != guard_len_q) begin
+              steady_q[side][p] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Command window and acknowledgments, ignored before the first acceptance
+  logic               started_q;
+  logic [COUNT_W-1:0] next_q;
+  logic [COUNT_W-1:0] oldest_q;
+  logic [COUNT_W-1:0] window;
+  logic [  TAG_W-1:0] ack_distance;
+  logic               ack_valid;
+
+  assign window       = next_q - oldest_q;
+  assign ack_distance = fab_ack_tag_i - oldest_q[TAG_W-1:0];
+  assign ack_valid    = fab_ack_valid_i && started_q && (COUNT_W'(ack_distance) < window);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      next_q    <= '0;
+      oldest_q  <= '0;
+    end else begin
+      if (accept) begin
+        started_q <= 1'b1;
+        next_q    <= next_q + 1'b1;
+      end
+      if (ack_valid) begin
+        oldest_q <= oldest_q + COUNT_W'(ack_distance) + 1'b1;
+      end
+    end
+  end
+
+  // A port changes when its map entry or partner changes, or at a mark of all
+  logic       [N_PORTS-1:0]             partner_valid;
+  logic       [N_PORTS-1:0][PORT_W-1:0] partner;
+  logic       [N_PORTS-1:0]             conn_valid_q;
+  logic       [N_PORTS-1:0][PORT_W-1:0] conn_output_q;
+  logic       [N_PORTS-1:0]             partner_valid_q;
+  logic       [N_PORTS-1:0][PORT_W-1:0] partner_q;
+  logic                                 mark_all_q;
+  port_bits_t                           moved;
+
+  always_comb begin
+    partner_valid = '0;
+    partner       = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      if (conn_valid[i]) begin
+        partner_valid[conn_output[i]] = 1'b1;
+        partner[conn_output[i]]       = PORT_W'(i);
+      end
+    end
+    for (int p = 0; p < N_PORTS; p++) begin
+      moved[0][p] = mark_all_q || (conn_valid[p] != conn_valid_q[p]) ||
+                    (conn_valid[p] && (conn_output[p] != conn_output_q[p]));
+      moved[1][p] = mark_all_q || (partner_valid[p] != partner_valid_q[p]) ||
+                    (partner_valid[p] && (partner[p] != partner_q[p]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      conn_valid_q    <= '0;
+      conn_output_q   <= '0;
+      partner_valid_q <= '0;
+      partner_q       <= '0;
+      mark_all_q      <= 1'b0;
+    end else begin
+      conn_valid_q    <= conn_valid;
+      conn_output_q   <= conn_output;
+      partner_valid_q <= partner_valid;
+      partner_q       <= partner;
+      mark_all_q      <= mark_all;
+    end
+  end
+
+  // Own command outstanding, acknowledged in time, unchanged since presentation
+  logic       [1:0][N_PORTS-1:0][TAG_W-1:0] tag_q;
+  port_bits_t                               own_q;
+  port_bits_t                               waiting_clean_q;
+  port_bits_t                               in_time_q;
+  port_bits_t                               clean_q;
+  port_bits_t                               exit_due_q;
+  port_bits_t                               guard_end;
+  port_bits_t                               retired;
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < N_PORTS; p++) begin
+        guard_end[side][p] = slot_start_o && (left_q[side][p] == CFG_W'(1));
+        retired[side][p]   = ack_valid &&
+                             (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_q           <= '0;
+      own_q           <= '0;
+      waiting_clean_q <= '0;
+      in_time_q       <= '0;
+      clean_q         <= '0;
+      exit_due_q      <= '0;
+    end else begin
+      for (int side = 0; side < 2; side++) begin
+        for (int p = 0; p < N_PORTS; p++) begin
+          exit_due_q[side][p] <= guard_end[side][p] && in_time_q[side][p] && clean_q[side][p] &&
+                                 !moved[side][p];
+          if (presented && mask[side][p]) begin
+            waiting_clean_q[side][p] <= !moved[side][p];
+          end else if (moved[side][p]) begin
+            waiting_clean_q[side][p] <= 1'b0;
+          end
+          if (accept && mask[side][p]) begin
+            tag_q[side][p]     <= fab_cmd_tag_o;
+            own_q[side][p]     <= 1'b1;
+            in_time_q[side][p] <= 1'b0;
+            clean_q[side][p]   <= (presented || waiting_clean_q[side][p]) && !moved[side][p];
+          end else begin
+            if (own_q[side][p] && retired[side][p]) begin
+              own_q[side][p] <= 1'b0;
+            end
+            if (own_q[side][p] && ack_valid && (fab_ack_tag_i == tag_q[side][p]) &&
+                (left_q[side][p] != '0) && !guard_end[side][p]) begin
+              in_time_q[side][p] <= 1'b1;
+            end
+            if (moved[side][p]) begin
+              clean_q[side][p] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The guard and exit checks hold while GUARD_LEN stays as it was at the
+  // acceptance, as in the formal harness.
+  for (genvar side = 0; side < 2; side++) begin : g_guard
+    for (genvar p = 0; p < N_PORTS; p++) begin : g_port
+      a_busy_presented :
+      assert property (mask[side][p] |-> busy[side][p] && !serve_now[side][p]);
+
+      a_busy_in_guard :
+      assert property (left_q[side][p] != '0 && steady_q[side][p]
+                       |-> busy[side][p] && !serve_now[side][p]);
+
+      a_quiet_before_accept :
+      assert property (accept && mask[side][p] |-> !last_slot[side][p] && !this_slot[side][p]);
+
+      a_busy_exit :
+      assert property (exit_due_q[side][p] && steady_q[side][p]
+                       |-> !busy[side][p] || moved[side][p]);
+    end
+  end
 
 endmodule

@@ -220,4 +220,31 @@ module rz_voq_state_checker
   a_grant_with_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|serve.granted) |-> serve.done);
 
+  // ---------------------------------------------------------------------------
+  // Grant after discards
+  // ---------------------------------------------------------------------------
+  logic [N_PORTS-1:0] served_nonempty;
+
+  always_comb begin
+    for (int i = 0; i < N_PORTS; i++) begin
+      logic [OCC_W-1:0] left;
+      logic [OCC_W-1:0] count;
+      left  = occupancy[i][serve.req_output[i]];
+      count = report[i].value[OCC_W-1:0];
+      if (accept[i] && !rep_resync_o[i] && (report[i].kind == REP_DISCARD) &&
+          (report[i].port == PORT_FIELD_W'(serve.req_output[i]))) begin
+        left = (left > count) ? left - count : '0;
+      end
+      served_nonempty[i] = left != '0;
+    end
+  end
+
+  for (genvar i = 0; i < N_PORTS; i++) begin : g_grant_after_discard
+    a_grant_after_discard :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      serve.req[i] |=> serve.granted[i] == $past(
+        served_nonempty[i]
+    ));
+  end
+
 endmodule
