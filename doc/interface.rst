@@ -528,12 +528,17 @@ the first slot boundary at which both of the following hold.
   its command was accepted.
 * The acknowledgment of its command arrived in an earlier cycle.
 
+The count of boundaries is compared with the L active at each boundary, so a
+new L applied at a frame boundary also governs guards in progress.
+
 With an acknowledgment in time, a port whose command is accepted at the
 boundary of slot a receives its first grant in slot a + L - 1, and that cell
 crosses in slot a + L. The fabric reconfigures in slots a to a + L - 1. An
 acknowledgment is in time when it arrives before the boundary of slot
 a + max(1, L - 1). A later acknowledgment raises a late-acknowledgment error,
-and the port stays busy until it arrives.
+and the port stays busy until it arrives. Lateness is judged on the ports that
+still record the acknowledged tag, so an acknowledgment whose ports have all
+been given a newer command by a resend raises no late-acknowledgment error.
 
 10.2 Commands
 -------------
