@@ -62,6 +62,10 @@ module rz_tb_checks
   cfg_t                                 active;
   longint                               enable_cycle;
   bit                                   frame_pending;
+  bit                                   cfg_armed;
+  bit                                   pending_valid;
+  cfg_t                                 pending_cfg;
+  longint                               pending_cycle;
 
   // ---------------------------------------------------------------------------
   // Time base state
@@ -72,7 +76,8 @@ module rz_tb_checks
   bit                                   first_boundary_due;
   int                                   first_boundary_offset;
   longint                               last_boundary;
-  int                                   slot_len_at_start;
+  longint                               due_low;
+  longint                               due_high;
   logic     [   SLOT_W-1:0]             slot_value;
   longint                               abs_slot;
   int                                   boundaries_in_frame;
@@ -108,13 +113,17 @@ module rz_tb_checks
     active = cfg_reset_value();
     enable_cycle = -1;
     frame_pending = 0;
+    cfg_armed = 1;
+    pending_valid = 0;
+    pending_cycle = -1;
     in_reset = 0;
     reset_cycle = -1;
     run_cycle = -1;
     first_boundary_due = 0;
     first_boundary_offset = -1;
     last_boundary = -1;
-    slot_len_at_start = 0;
+    due_low = -1;
+    due_high = -1;
     slot_value = '0;
     abs_slot = 0;
     boundaries_in_frame = 0;
@@ -144,27 +153,58 @@ module rz_tb_checks
   // ---------------------------------------------------------------------------
   // Register writes and frame boundaries
   // ---------------------------------------------------------------------------
-  function automatic void apply_shadow(longint cycle);
+  // New active set, in use from the cycle after this one
+  function automatic void make_active(cfg_t cfg, longint cycle);
     bit was_enabled;
+    int length;
     was_enabled = active.enable;
-    if (cfg_legal(shadow, N_PORTS)) begin
-      active = shadow;
-      if (!was_enabled && active.enable) begin
-        enable_cycle  = cycle + 1;
-        frame_pending = 1;
+    if (cfg.slot_len != active.slot_len && slot_start_i !== 1'b1 && last_boundary >= 0) begin
+      // A running slot ends once it has lasted the new length. When it already
+      // has, the cycle of its end is accepted within two cycles.
+      length = int'(cfg.slot_len);
+      if (last_boundary + length > cycle + 1) begin
+        due_low  = last_boundary + length;
+        due_high = due_low;
+      end else begin
+        due_low  = cycle + 1;
+        due_high = cycle + 3;
       end
-    end else begin
-      shared.expect_error(ERR_CFG);
+    end
+    active = cfg;
+    if (!was_enabled && active.enable) begin
+      enable_cycle  = cycle + 1;
+      frame_pending = 1;
     end
   endfunction
 
+  // A failing check raises an error only once after each shadow write
+  function automatic bit check_shadow();
+    if (cfg_legal(shadow, N_PORTS)) return 1;
+    if (cfg_armed) shared.expect_error(ERR_CFG);
+    cfg_armed = 0;
+    return 0;
+  endfunction
+
+  // Writes while disabled become active two cycles after they complete. At a
+  // frame boundary the shadows written before it become active a cycle later.
   function automatic void observe_config(longint cycle);
     bit enabled_now;
     enabled_now = active.enable;
-    if (frame_start_i === 1'b1 && slot_start_i === 1'b1 && enabled_now) apply_shadow(cycle);
+    if (pending_valid && cycle + 1 == pending_cycle) begin
+      make_active(pending_cfg, cycle);
+      pending_valid = 0;
+    end
+    if (frame_start_i === 1'b1 && slot_start_i === 1'b1 && enabled_now) begin
+      if (check_shadow()) make_active(shadow, cycle);
+    end
     if (psel_i && penable_i && pready_i && pwrite_i && is_shadow_addr(paddr_i)) begin
       shadow = cfg_write(shadow, paddr_i, pwdata_i, pstrb_i);
-      if (!enabled_now) apply_shadow(cycle);
+      cfg_armed = 1;
+      if (!enabled_now && check_shadow()) begin
+        pending_valid = 1;
+        pending_cfg   = shadow;
+        pending_cycle = cycle + 2;
+      end
     end
   endfunction
 
@@ -194,10 +234,10 @@ module rz_tb_checks
     if (first_boundary_due) begin
       first_boundary_due = 0;
       first_boundary_offset = int'(cycle - run_cycle);
-      if (first_boundary_offset > 1)
+      if (first_boundary_offset != 1)
         $fatal(
             1,
-            "cycle %0d: first slot boundary %0d cycles after reset ended",
+            "cycle %0d: first slot boundary %0d cycles after the first cycle out of reset",
             cycle,
             first_boundary_offset
         );
@@ -206,9 +246,14 @@ module rz_tb_checks
     end else if (last_boundary >= 0) begin
       if (slot_count_i !== slot_value + 1'b1)
         $fatal(1, "cycle %0d: slot number %0d follows %0d", cycle, slot_count_i, slot_value);
-      length = int'(cycle - last_boundary);
-      if (length != slot_len_at_start && length != int'(active.slot_len))
-        $fatal(1, "cycle %0d: slot of %0d cycles, expected %0d", cycle, length, slot_len_at_start);
+      if (cycle < due_low || cycle > due_high)
+        $fatal(
+            1,
+            "cycle %0d: slot boundary, expected in cycle %0d (slot from cycle %0d)",
+            cycle,
+            due_low,
+            last_boundary
+        );
     end
     slot_value = slot_count_i;
     abs_slot++;
@@ -390,6 +435,8 @@ module rz_tb_checks
       shadow = cfg_reset_value();
       active = cfg_reset_value();
       frame_pending = 0;
+      cfg_armed = 1;
+      pending_valid = 0;
       last_boundary = -1;
       boundaries_in_frame = 0;
       frame_len_now = 0;
@@ -416,7 +463,8 @@ module rz_tb_checks
         enabled_at_boundary = enabled_before;
         enabled_after_boundary = active.enable;
         last_boundary = cycle;
-        slot_len_at_start = int'(active.slot_len);
+        due_low = cycle + longint'(active.slot_len);
+        due_high = due_low;
         if (frame_start_i === 1'b1) frame_len_now = int'(active.frame_len);
       end
       check_command(cycle);

@@ -1063,17 +1063,24 @@ package rz_tb_test_pkg;
       cfg.enable = 1'b1;
       wait_frames(2);
 
-      // Lookahead too short for the greedy bound, rejected at every boundary
+      // Lookahead too short for the greedy bound: checked at every boundary,
+      // raised once, and raised again after the register is written again
       wait_slots(7);
       bad = cfg;
       bad.lookahead = 16'(min_lookahead(MODE_GREEDY, int'(cfg.slot_len)) - 1);
       write_shadows(bad);
       wait_frames(3);
       wait_cycles(4);
-      if (shared.expected_errors[ERR_CFG] != 3)
+      if (shared.expected_errors[ERR_CFG] != 1)
         $fatal(1, "model expected %0d configuration errors", shared.expected_errors[ERR_CFG]);
       check_active(cfg, "active set kept after illegal shadows");
       reg_expect(REG_STATUS, 32'd1, "STATUS.PENDING with illegal shadows");
+      check_error_counter(ERR_CFG, "one error for one illegal write");
+      reg_write(REG_LOOKAHEAD, {16'd0, bad.lookahead});
+      wait_frames(2);
+      wait_cycles(4);
+      if (shared.expected_errors[ERR_CFG] != 2)
+        $fatal(1, "model expected %0d configuration errors", shared.expected_errors[ERR_CFG]);
       write_shadows(cfg);
       wait_frame();
       check_and_clear_error(ERR_CFG, "illegal lookahead");
