@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests, formal, coverage, mutants, synthesis
+# Makefile : lint, elaboration, tests, formal, mutants, synthesis
 # =============================================================================
 
 BUILD     ?= build
@@ -23,8 +23,8 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
                 --x-assign unique --x-initial unique \
                 -CFLAGS "-O1 -fno-var-tracking" -LDFLAGS -lm
 
-.PHONY: all ci lint elab test test-unit test-top test-sw formal coverage mutants \
-        synth pnr release clean
+.PHONY: all ci lint elab test test-unit test-top test-sw test-long formal mutants \
+        synth synth-units pnr clean
 
 all: lint elab test
 
@@ -41,9 +41,10 @@ lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall -f rtl/rz_$*.f rtl/lint/waivers.vlt --top-module rz_top
 	$(VERILATOR) --lint-only -Wall -f rtl/rz_$*.f -f $(ASSERT_F) rtl/lint/waivers.vlt --top-module rz_top
 
+# slang runs with its default warning set, every warning an error
 lint-slang-%:
-	slang --error-limit=50 -Weverything -Wno-unused -f rtl/rz_$*.f --top rz_top
-	slang --error-limit=50 -f rtl/rz_$*.f -f $(ASSERT_F) --top rz_top
+	slang --error-limit=50 -Werror -f rtl/rz_$*.f --top rz_top
+	slang --error-limit=50 -Werror -f rtl/rz_$*.f -f $(ASSERT_F) --top rz_top
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -98,14 +99,10 @@ test-long:
 	  --list dv/tests/cases/long_tests.txt
 
 # -----------------------------------------------------------------------------
-# Formal, coverage and mutants
+# Formal and mutants
 # -----------------------------------------------------------------------------
 formal:
 	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal
-
-coverage:
-	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage \
-	  --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
@@ -114,8 +111,13 @@ mutants:
 # -----------------------------------------------------------------------------
 # Synthesis and layout
 # -----------------------------------------------------------------------------
+SYN_N_PORTS ?= 64
+
 synth:
-	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn N_PORTS=$(SYN_N_PORTS)
+
+synth-units:
+	$(MAKE) -C syn synth-units BUILD=$(abspath $(BUILD))/syn N_PORTS=$(SYN_N_PORTS)
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr

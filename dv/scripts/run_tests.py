@@ -32,7 +32,6 @@ VERILATOR_FLAGS = [
 CXX_OPT_SMALL = "-O1"
 CXX_OPT_LARGE = "-O0"
 LARGE_PORTS = 64
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
 SIM_TIMEOUT_S = 1800
@@ -75,23 +74,20 @@ def read_lists(paths):
     return tests
 
 
-def build_dir(build, key, coverage):
+def build_dir(build, key):
     tb_top, _, n_ports = key
-    suffix = "_cov" if coverage else ""
-    return os.path.join(build, "sim", f"{tb_top}_n{n_ports}{suffix}")
+    return os.path.join(build, "sim", f"{tb_top}_n{n_ports}")
 
 
-def build(build_root, key, coverage, jobs):
+def build(build_root, key, jobs):
     tb_top, tb_f, n_ports = key
-    out = build_dir(build_root, key, coverage)
+    out = build_dir(build_root, key)
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
            "-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
            "--top-module", tb_top, f"-GN_PORTS={n_ports}",
            "--Mdir", out, "-o", tb_top,
            "-CFLAGS", CXX_OPT_LARGE if n_ports >= LARGE_PORTS else CXX_OPT_SMALL]
-    if coverage:
-        cmd += COVERAGE_FLAGS
     start = time.time()
     with open(os.path.join(out, "build.log"), "w", encoding="utf-8") as log:
         result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
@@ -99,15 +95,13 @@ def build(build_root, key, coverage, jobs):
     return result.returncode == 0, took, os.path.join(out, "build.log")
 
 
-def run(test, build_root, coverage):
-    binary = os.path.join(build_dir(build_root, test.build_key, coverage), test.tb_top)
+def run(test, build_root):
+    binary = os.path.join(build_dir(build_root, test.build_key), test.tb_top)
     run_dir = os.path.join(build_root, "runs", test.label.replace(":", "_"))
     os.makedirs(run_dir, exist_ok=True)
     cmd = [binary, f"+SEED={test.seed}", *test.plusargs]
     if not any(arg.startswith("+TEST=") for arg in test.plusargs):
         cmd.insert(1, f"+TEST={test.name}")
-    if coverage:
-        cmd.append(f"+verilator+coverage+file+{os.path.join(run_dir, 'coverage.dat')}")
     start = time.time()
     log_path = os.path.join(run_dir, "sim.log")
     try:
@@ -139,7 +133,6 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--list", action="append", required=True)
-    parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--only", default="", help="run only tests whose label contains this")
     args = parser.parse_args()
     build_root = os.path.abspath(args.build)
@@ -154,7 +147,7 @@ def main():
     built = {}
     build_jobs = max(1, args.jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=2) as pool:
-        jobs = {pool.submit(build, build_root, k, args.coverage, build_jobs): k for k in keys}
+        jobs = {pool.submit(build, build_root, k, build_jobs): k for k in keys}
         for job in futures.as_completed(jobs):
             key = jobs[job]
             ok, took, log = job.result()
@@ -169,7 +162,7 @@ def main():
             if not built[test.build_key]:
                 results.append((test, False, 0.0, "build failed", []))
                 continue
-            pending.append(pool.submit(run, test, build_root, args.coverage))
+            pending.append(pool.submit(run, test, build_root))
         for job in futures.as_completed(pending):
             results.append(job.result())
             test, passed, took, detail, figures = results[-1]

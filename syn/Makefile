@@ -1,0 +1,75 @@
+# =============================================================================
+# Makefile : synthesis, timing and layout with the OpenROAD flow
+# =============================================================================
+
+BUILD       ?= $(abspath ../build/syn)
+N_PORTS     ?= 64
+PNR_N_PORTS ?= 4
+PNR_STEP    ?= finish
+FLOW_CORES  ?= 4
+
+UNITS := rz_voq_state rz_weight_sorter rz_greedy_matcher rz_iter_matcher \
+         rz_async_engine rz_reconfig_seq rz_regs
+
+SYN_DIR  := $(abspath .)
+REPO_DIR := $(abspath ..)
+RTL_LIST := $(shell cat $(REPO_DIR)/rtl/rz_files.f)
+
+export TMPDIR := /tmp
+
+ifeq ($(strip $(FLOW_HOME)),)
+  $(error FLOW_HOME must name the OpenROAD flow directory)
+endif
+
+# One flow run per size and top, each on its own snapshot of the RTL so that a
+# long run is not disturbed by edits to the tree
+SYNTH_DIR = $(BUILD)/n$(N_PORTS)
+PNR_DIR   = $(BUILD)/n$(PNR_N_PORTS)
+FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(SYN_DIR)/config.mk NUM_CORES=$(FLOW_CORES)
+
+# A file is copied only when its content differs, so that it is newer than
+# every flow output and nothing else is rebuilt
+define snapshot
+mkdir -p $(1)/rtl
+cd $(REPO_DIR) && for file in $(RTL_LIST) rtl/rz_files.f; do \
+  cmp -s $$file $(1)/$$file || cp $$file $(1)/$$file; \
+done
+endef
+
+.PHONY: synth synth-units pnr
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner
+# -----------------------------------------------------------------------------
+synth:
+	$(call snapshot,$(SYNTH_DIR)/src)
+	$(FLOW) WORK_HOME=$(SYNTH_DIR) SRC_ROOT=$(SYNTH_DIR)/src N_PORTS=$(N_PORTS) synth
+	RZ_STAGE=synth $(FLOW) WORK_HOME=$(SYNTH_DIR) SRC_ROOT=$(SYNTH_DIR)/src \
+	  N_PORTS=$(N_PORTS) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report
+
+# Each unit on its own, for a build too large to synthesize whole. Paths that
+# cross a unit boundary are cut there and see the SDC's I/O budget instead.
+# UNITS may also name a submodule with an N_PORTS parameter (rz_voq_row).
+synth-units:
+	$(call snapshot,$(SYNTH_DIR)_units/src)
+	@failed=""; \
+	for unit in $(UNITS); do \
+	  $(FLOW) WORK_HOME=$(SYNTH_DIR)_$$unit SRC_ROOT=$(SYNTH_DIR)_units/src \
+	    N_PORTS=$(N_PORTS) DESIGN_TOP=$$unit synth && \
+	  RZ_STAGE=synth $(FLOW) WORK_HOME=$(SYNTH_DIR)_$$unit \
+	    SRC_ROOT=$(SYNTH_DIR)_units/src N_PORTS=$(N_PORTS) DESIGN_TOP=$$unit run \
+	    RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report \
+	  || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# Layout at reduced size, both corners
+# -----------------------------------------------------------------------------
+# PNR_STEP=grt stops after global routing, for a run too long to route in full.
+pnr:
+	$(call snapshot,$(PNR_DIR)/src)
+	$(FLOW) WORK_HOME=$(PNR_DIR) SRC_ROOT=$(PNR_DIR)/src N_PORTS=$(PNR_N_PORTS) $(PNR_STEP)
+	RZ_STAGE=$(PNR_STEP) $(FLOW) WORK_HOME=$(PNR_DIR) SRC_ROOT=$(PNR_DIR)/src \
+	  N_PORTS=$(PNR_N_PORTS) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report

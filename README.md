@@ -1,0 +1,124 @@
+# Ritzville-OCS
+
+Ritzville-OCS is a reconfiguration-aware VOQ matching scheduler for a hybrid
+electro-optical switch of 64 ports (16 in the small build). It keeps one
+occupancy counter per virtual output queue from the line cards' reports,
+computes matchings in one of three modes, issues one grant per connected input
+per slot, and sends connection changes to the fabric driver. It carries no
+payload. The design is hand-written SystemVerilog for one 425 MHz clock on
+ASAP7. The ports, registers, timing rules and wait bounds are specified in
+`doc/interface.rst`.
+
+## Block diagram
+
+```
+ s_rep_*[N] ──► rz_voq_state ── keys, changes ──► rz_weight_sorter ── lists ──► rz_greedy_matcher ──┐
+ rep_resync_o ◄─┘ │  ▲    │                                                                         │ matching
+                  │  │    ├── keys at snapshot ──────────────────────────────► rz_iter_matcher ─────┤
+                  │  │    └── nonempty, urgent ──► rz_async_engine ── new locks ───────────────────┤
+                  │  │ serve                                                                        ▼
+                  │  └─────────────────────────────────────────────────────── rz_reconfig_seq ──► grant_*, slot_*,
+                  │                                                                                 fab_cmd_*, fab_ack_*
+ APB4 ──► rz_regs ── active configuration, time base, counters, errors ──► irq_o
+```
+
+## Features
+
+- N² VOQ counters with head and service stamps, sticky urgent and saturated
+  flags, a per-input sweep, AXI4-Stream report channels with resynchronization
+  after reset, and underflow, stale-grant, overflow and bad-report detection.
+- Per-input incrementally sorted lists, by queue length or oldest head, with
+  urgent queues first and a two-stage reinsertion at one entry per cycle.
+- Greedy frame matching (fixed-frame maximal weight matching) over a pipelined
+  wide max tree with input and output masking and a rotating tie-break.
+- Iterative frame matching (multiple-iteration weighted request-grant-accept,
+  lg N iterations) with an LFSR tie-break.
+- Asynchronous EDRRM for an optical switch with kept connections, threshold
+  early search with reservation, a service cap and urgent precedence.
+- Slot and frame timer, partial reconfiguration of changed ports only, tagged
+  fabric commands with a pending change set, per-port busy state and guard,
+  and acknowledgment skip, timeout and resend.
+- APB4 registers with shadow values applied at frame boundaries, legality
+  checks, a run-time mode switch, counters, sticky errors and an interrupt.
+  The C header `sw/rz_regs.h` is checked against the register package.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert) |
+| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants (dv/mutants), test lists and hand-written traces (dv/tests/cases) |
+| doc/ | Interface specification, design review |
+| sw/ | C register header |
+| syn/ | OpenROAD flow configuration, constraints and reports |
+
+## Running
+
+The test command is `make ci`. `.ci/run` installs the Python packages of
+`dv/requirements.txt` and calls it. The EDA tools (Verilator 5, slang, Yosys
+with read_slang, SymbiYosys) must be on PATH, and a missing one fails the run.
+
+| Target | What it does |
+|---|---|
+| make lint | Verilator -Wall and slang on the large, small and formal builds, with and without checkers |
+| make elab | Yosys elaboration of the small and formal builds: no latch, combinational loop, undriven or multiply driven net |
+| make test | Header check, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
+| make formal | SymbiYosys proofs at N = 4 |
+| make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) |
+| make ci | lint, elab, test, formal and mutants |
+| make test-long | Large-build unit runs kept out of CI for their build time |
+| make synth | OpenROAD flow synthesis and timing of the large build |
+| make pnr | Layout at reduced size |
+
+## Measured results
+
+Each figure names the target that measured it. Figures from unit testbenches
+are the worst seen in those runs, not proofs.
+
+| Figure | Target | Value |
+|---|---|---|
+| Iterative matching, snapshot to result, N = 64 (target 48 cycles) | make test (top target_iter_latency) | No late matching in 64 matchings with m x SLOT_LEN = 50, the smallest legal span, so every result came within 48 cycles |
+| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 at N = 64 |
+| Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16, 205 at N = 64 (target 256) |
+| Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 64 (plan 8) |
+| Asynchronous round decision after the slot boundary | make test (unit async_all) | B + 8 in every round (target 8 cycles) |
+| Asynchronous release-to-lock time, N = 16, heavy load | make test (top async_heavy) | Minimum 5, median 5, mean 8.8, 90th percentile 17, maximum 44 slots |
+| Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1910 slots; the polling formula of Section III.B gives 2395 slots |
+| Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
+| Formal properties at N = 4 | make formal | All six property groups proved by k-induction (depths 3 to 19 cycles) |
+| Mutants | make mutants | 18 of the first 19 rows killed, one waived as equivalent; the 11 later rows run in CI |
+| Small build synthesis, N = 16 | make synth SYN_N_PORTS=16 | 569,240 cells, 38,865 flip-flops, worst setup slack +337 ps at the slow corner after synthesis (no placement) |
+
+## Known issues
+
+Each line gives the issue and its reason. Tests marked known_issue in the test
+lists run in CI and are reported, and their failure does not fail the run.
+
+- Top tests async_heavy and reset_mid_traffic (both seeds): the simulations
+  pass their own checks, but the reference model's trace check ends undecided.
+  About 200 urgent flags fall due inside one D_FLAG window (interface
+  specification, section 5.4), and the model's set of candidate states passes
+  its limit of 256. A planned fix logs the cycle in which each flag is set and
+  checks it against the window.
+- Greedy matching within 256 cycles at N = 64, and throughput at K = 200,
+  L = 10 for the greedy and iterative modes, are measured by the top target
+  tests in make test, which had not finished when this release was prepared.
+  Their figures are printed by make test and are not yet in the table above.
+- Coverage (90 % of lines and branches and the test plan's cover points) is not
+  built yet and is not part of CI.
+- CI takes well over the ten-minute aim, mostly for the N = 64 top testbench
+  build (about 11 minutes) and its target runs.
+- Elaboration of the large build needs over 14 GB and 20 minutes, so CI
+  elaborates the small and formal builds, which hold every unit. The large
+  elaboration has not been completed.
+- Large-build synthesis and timing (make synth), layout (make pnr) and the
+  gate-level test from unknown values have no reported result yet.
+- Review case S5 (rival VOQs with large backlogs ahead of a one-cell VOQ) has
+  no directed test. The fix is in the design and the bound.
+- The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
+  bound is claimed there (interface specification, section 14.2).
+- The D_FLAG deadline of the sweep is argued in the VOQ row and checked by
+  unit tests, not proved.
+- The weight sorter and the register unit have no formal harness, and the
+  formal harnesses refer to unit internals by name.
+- The model does not check that no report is accepted during a snapshot hold.
