@@ -115,6 +115,14 @@ module rz_tb_fabric
     return !serial_done.exists(serial);
   endfunction
 
+  // Lateness counts only while some port still waits on that command
+  function automatic bit still_recorded(longint serial);
+    for (int i = 0; i < N_PORTS; i++) begin
+      if (in_serial[i] == serial || out_serial[i] == serial) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit is_outstanding(int tag);
     foreach (outstanding[k]) if (outstanding[k].tag == tag) return 1;
     return 0;
@@ -135,7 +143,10 @@ module rz_tb_fabric
       return;
     end
     if (position > 0) shared.expect_error(ERR_SKIPPED_ACK, position);
-    if (outstanding[position].boundaries >= release_boundaries()) shared.expect_error(ERR_LATE_ACK);
+    if (outstanding[position].boundaries >= release_boundaries() && still_recorded(
+            outstanding[position].serial
+        ))
+      shared.expect_error(ERR_LATE_ACK);
     shared.valid_acks++;
     boundaries_without_ack = 0;
     timeout_armed = 1;

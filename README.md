@@ -100,6 +100,10 @@ lists run in CI and are reported, and their failure does not fail the run.
   specification, section 5.4), and the model's set of candidate states passes
   its limit of 256. A planned fix logs the cycle in which each flag is set and
   checks it against the window.
+- Top test illegal_cfg: the reference model raises a configuration error at
+  every failing check, where the interface specification (section 11.3) raises
+  it once after each shadow write, as the design and the testbench do. The
+  model is to be corrected.
 - Greedy matching within 256 cycles at N = 64, and throughput at K = 200,
   L = 10 for the greedy and iterative modes, are measured by the top target
   tests in make test, which had not finished when this release was prepared.
