@@ -77,6 +77,9 @@ are the worst seen in those runs, not proofs.
 
 | Figure | Target | Value |
 |---|---|---|
+| Greedy matching, snapshot to result, N = 64 (target 256 cycles) | make test (top target_greedy_latency) | No late matching in 2 x 48 matchings with m x SLOT_LEN = 258 (m = 2 and m = 6), the smallest legal span, so every result came within 256 cycles |
+| Throughput, saturated uniform Bernoulli traffic, N = 64, K = 200, L = 10 (target 0.99 x (1 - L/K) = 0.9405) | make test (top target_greedy_throughput, target_iter_throughput) | Greedy 0.9466, iterative 0.9476 over 2000 slots |
+| Asynchronous release-to-lock time, N = 64, heavy load | make test (top target_async_rematch) | Minimum 11, median 16, mean 20.3, 90th percentile 32, maximum 56 slots over 2845 releases |
 | Iterative matching, snapshot to result, N = 64 (target 48 cycles) | make test (top target_iter_latency) | No late matching in 64 matchings with m x SLOT_LEN = 50, the smallest legal span, so every result came within 48 cycles |
 | Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 at N = 64 |
 | Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16, 205 at N = 64 (target 256) |
@@ -104,10 +107,6 @@ lists run in CI and are reported, and their failure does not fail the run.
   every failing check, where the interface specification (section 11.3) raises
   it once after each shadow write, as the design and the testbench do. The
   model is to be corrected.
-- Greedy matching within 256 cycles at N = 64, and throughput at K = 200,
-  L = 10 for the greedy and iterative modes, are measured by the top target
-  tests in make test, which had not finished when this release was prepared.
-  Their figures are printed by make test and are not yet in the table above.
 - Coverage (90 % of lines and branches and the test plan's cover points) is not
   built yet and is not part of CI.
 - CI takes well over the ten-minute aim, mostly for the N = 64 top testbench
