@@ -4,8 +4,9 @@
 # =============================================================================
 """Reads a trace, replays its stimulus through the reference model, compares
 every observed output and checks the datasheet invariants. Exits 0 only when
-nothing mismatched, no invariant failed, no decision was left beyond the
-candidate limit and the trace ended with an END line."""
+a candidate explains every output, no invariant failed and the trace ended
+with an END line. A failure after the candidate limit was reached is reported
+as undecided and still fails."""
 
 import argparse
 from bisect import bisect_right
@@ -133,16 +134,20 @@ def main():
           f"{stats['guided']}")
     print(f"  greedy maximality: {stats['maximality_checked']} applied matchings checked, "
           f"{stats['maximality_unobserved']} not observable (no command in the frame)")
+    ok = model.passed() and not busy
     if stats["overflows"]:
-        print(f"  UNDECIDED: candidate limit {args.candidates} exceeded {stats['overflows']} "
-              f"time(s), first at cycle {model.first_overflow}; later comparisons are not exact")
+        limit = (f"candidate limit {args.candidates} reached {stats['overflows']} time(s), "
+                 f"first at cycle {model.first_overflow}")
+        if ok:
+            print(f"  {limit}; a kept candidate explains every output")
+        else:
+            print(f"  UNDECIDED: {limit}; a dropped candidate may explain the failure")
     for mismatch in model.mismatches[:args.show]:
         print("  MISMATCH " + str(mismatch).replace("\n", "\n  "))
     for text in violations[:args.show]:
         print(f"  INVARIANT {text}")
     if trace.end is None:
         print("  FAIL: trace has no END line")
-    ok = model.passed() and not busy
     print(f"  result: {'PASS' if ok else 'FAIL'} ({model.mismatch_count} mismatches, "
           f"{violation_count} invariant violations)")
     return 0 if ok else 1

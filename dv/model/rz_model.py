@@ -12,6 +12,21 @@ outcomes. The model then carries one candidate state per outcome and drops a
 candidate as soon as an observed output contradicts it. A mismatch is an
 output that no candidate explains.
 
+Every candidate is one legal path through the flag windows. A candidate
+records the flags it has seen set, and two candidates of equal state merge
+only when one records a subset of the other's flags. In asynchronous mode an
+URGENT flag of row i steers only the request of input i, so the inputs are
+searched one by one, combined only where they can meet at a free output, and
+a refused input keeps its possible pointers as alternatives inside one
+candidate. An asynchronous round is also held against the map of the command
+presented two boundaries later, which carries its connection requests.
+
+The number of candidates and of outcomes per decision is limited, and past
+the limit the first ones are kept. A candidate that survives to the end of
+the trace is still a complete explanation of every output, so a pass holds
+exactly. A mismatch after the limit was reached may come from a dropped
+candidate, so such a run fails as undecided.
+
 Where the specification leaves a point open, the model reads it as follows.
 
 * The boundary of slot 0 is the second cycle with rst_ni high.
@@ -41,6 +56,8 @@ Where the specification leaves a point open, the model reads it as follows.
 * An acknowledgment in a boundary cycle is handled before that boundary's
   timeout count. Lateness uses GUARD_LEN as active at the acknowledgment.
 * While rep_resync_o is high a resync report is applied whatever its PORT.
+* Every completed write to a shadow register counts as a shadow write for
+  the configuration error, whatever its data and strobes.
 * Shadow registers keep their defined bits only; any other address,
   unaligned ones included, is unmapped. Only writes to shadow registers are
   checked while ENABLE is 0.
@@ -72,6 +89,9 @@ LFSR_TAPS = 0x80200003
 COUNTER_MOD = 1 << 32
 INF = float("inf")
 STIMULUS_KINDS = frozenset(("W", "REP", "READY", "ACK", "RESET", "RUN"))
+
+# Search steps allowed per kept outcome
+GUIDED_SEARCH = 16
 
 # Cycles an error or counter event may take to reach its register.
 READ_LATENCY = 8
@@ -300,6 +320,22 @@ def stamp_older(a, b):
     return 1 <= (b - a) % STAMP_MOD <= (1 << 16) - 1
 
 
+def keep_minimal(store, key, ones):
+    """Adds assumption set ones under key unless a subset is there already.
+
+    An outcome that assumes fewer set flags allows every future of one that
+    assumes more, so only the minimal sets are kept. Returns True if added."""
+    sets = store.setdefault(key, [])
+    if any(other <= ones for other in sets):
+        return False
+    sets[:] = [other for other in sets if not ones <= other] + [ones]
+    return True
+
+
+def minimal_outcomes(store):
+    return [(key, ones) for key, sets in store.items() for ones in sets]
+
+
 class Option:
     __slots__ = ("key", "ones")
 
@@ -407,8 +443,8 @@ def greedy_solve(n, keys, options, busy_in, busy_out, rotation, limit=64):
             continue
         ones = frozenset().union(*[options[v][index].ones for v, index in choice.items()])
         pairs = tuple(sorted(pairs))
-        results[pairs] = results[pairs] & ones if pairs in results else ones
-    return list(results.items()), overflow
+        keep_minimal(results, pairs, ones)
+    return minimal_outcomes(results), overflow
 
 
 def greedy_guided(n, keys, options, busy_in, busy_out, rotation, guide):
@@ -421,7 +457,8 @@ def greedy_guided(n, keys, options, busy_in, busy_out, rotation, guide):
     matching, and each VOQ sits on one side of those comparisons only: the
     candidate is reachable when the greedy pass with its own VOQs at their
     greatest possible key and every other VOQ at its least returns it.
-    Returns [(pairs, no assumed flags)] or an empty list."""
+    Returns [(pairs, flags assumed by that pass)] or an empty list. The least
+    key of a VOQ is the one with all its undecided flags clear."""
     conn, target = guide
     nn = n * n
 
@@ -442,7 +479,9 @@ def greedy_guided(n, keys, options, busy_in, busy_out, rotation, guide):
             trial[v] = max(values) if v in chosen else min(values)
     if greedy_matching(n, trial, busy_in, busy_out, rotation) != pairs:
         return []
-    return [(pairs, frozenset())]
+    ones = frozenset().union(*[max(options[v], key=lambda option: option.key).ones
+                               for v in chosen if v in options])
+    return [(pairs, ones)]
 
 
 def greedy_matching(n, keys, busy_in, busy_out, rotation):
@@ -566,7 +605,7 @@ def iterative_solve(n, iterations, keys, options, busy_in, busy_out, state, limi
         choice = stack.pop()
         runs += 1
         if runs > limit:
-            return list(results.items()), after, True
+            return minimal_outcomes(results), after, True
         try:
             pairs, _ = _iterative_run(n, iterations, keys, loose, choice, busy_in, busy_out,
                                       state, guide)
@@ -586,11 +625,9 @@ def iterative_solve(n, iterations, keys, options, busy_in, busy_out, state, limi
             continue
         if guide is not None and applied_map(guide[0], pairs) != list(guide[1]):
             continue
-        ones = frozenset()
-        if guide is None:
-            ones = ones.union(*[loose[v][index].ones for v, index in choice.items()])
-        results[pairs] = results[pairs] & ones if pairs in results else ones
-    return list(results.items()), after, False
+        ones = frozenset().union(*[loose[v][index].ones for v, index in choice.items()])
+        keep_minimal(results, pairs, ones)
+    return minimal_outcomes(results), after, False
 
 
 # -----------------------------------------------------------------------------
@@ -613,8 +650,12 @@ class NeedFlag(Exception):
 
 
 class AsyncState:
+    """Arbitration state. An input whose pointer depends on undecided flags
+    holds its possible pointers in alts, each with the URGENT flags that its
+    path assumed set, and its in_ptr entry is then unused."""
+
     __slots__ = ("in_state", "lock", "count", "reserve", "countdown", "in_ptr", "out_state",
-                 "out_ptr")
+                 "out_ptr", "alts")
 
     def __init__(self, n):
         self.in_state = [IDLE] * n
@@ -625,15 +666,18 @@ class AsyncState:
         self.in_ptr = [0] * n
         self.out_state = [FREE] * n
         self.out_ptr = [0] * n
+        self.alts = {}
 
     def copy(self):
         other = AsyncState.__new__(AsyncState)
-        for name in AsyncState.__slots__:
+        for name in AsyncState.__slots__[:-1]:
             setattr(other, name, list(getattr(self, name)))
+        other.alts = dict(self.alts)
         return other
 
     def key(self):
-        return tuple(tuple(getattr(self, name)) for name in AsyncState.__slots__)
+        lists = tuple(tuple(getattr(self, name)) for name in AsyncState.__slots__[:-1])
+        return lists + (tuple(sorted(self.alts.items())),)
 
     def drop_locks(self):
         n = len(self.in_state)
@@ -645,32 +689,17 @@ class AsyncState:
         self.out_state = [FREE] * n
 
 
-def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open, assign, cap,
-               threshold):
-    """One slot of EDRRM: lock checks, then one request-grant round.
-
-    state is changed in place. urgent_set and urgent_open are per-input masks
-    of VOQs whose URGENT flag is set or undecided; assign resolves undecided
-    flags, and NeedFlag is raised for one that the round needs. Returns the
-    connection requests and the release and cap-expiry counts."""
-    urgent_set = list(urgent_set)
-    urgent_open = list(urgent_open)
-    for voq, value in assign.items():
-        i, j = divmod(voq, n)
-        urgent_open[i] &= ~(1 << j)
-        if value:
-            urgent_set[i] |= 1 << j
-    busy_out = 0
-    for j in range(n):
-        if busy[n + j]:
-            busy_out |= 1 << j
-    requests = []
+def _lock_checks(n, state, busy, occ, served, cap, requests):
+    """Checks of the locked inputs. Returns the release and cap-expiry counts,
+    the inputs that switched and the inputs whose pointer was set."""
     releases = 0
     expiries = 0
     switched = set()
+    pointed = set()
 
     def switch(i):
         switched.add(i)
+        pointed.add(i)
         target, old = state.reserve[i], state.lock[i]
         state.lock[i] = target
         state.count[i] = 0
@@ -682,7 +711,6 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
         state.out_state[target] = HELD
         requests.append((i, target))
 
-    # lock checks
     for i in range(n):
         if state.in_state[i] != LOCKED or busy[i]:
             continue
@@ -700,6 +728,7 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
             if state.reserve[i] >= 0:
                 switch(i)
             else:
+                pointed.add(i)
                 state.in_ptr[i] = (j + 1) % n
                 state.out_ptr[j] = (i + 1) % n
                 state.in_state[i] = IDLE
@@ -708,33 +737,41 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
             state.countdown[i] -= 1
             if state.countdown[i] == 0:
                 switch(i)
+    return releases, expiries, switched, pointed
 
-    # requests
-    asked = {}
-    for i in range(n):
-        if busy[i]:
-            continue
-        if state.in_state[i] == IDLE:
-            start, exclude = state.in_ptr[i], busy_out
-        elif (state.reserve[i] < 0 and i not in switched
-              and occ[i * n + state.lock[i]] < threshold):
-            start = (state.lock[i] + 1) % n
-            exclude = busy_out | (1 << state.lock[i])
-        else:
-            continue
-        candidates = rows[i] & ~exclude
-        if not candidates:
-            continue
-        urgent = (urgent_set[i] | urgent_open[i]) & candidates
-        if urgent:
-            j = first_rr(urgent, start, n)
-            if urgent_open[i] >> j & 1:
-                raise NeedFlag(i * n + j)
-            asked[i] = (j, True)
-        else:
-            asked[i] = (first_rr(candidates, start, n), False)
 
-    # grants
+def _request(n, state, i, pointer, busy_out, rows, occ, threshold, switched, urgent_set,
+             urgent_open, assign):
+    """Request of input i as (output, urgent), or None.
+
+    urgent_set and urgent_open are the masks of row i; assign resolves
+    undecided flags, and NeedFlag is raised for one that the request needs."""
+    if state.in_state[i] == IDLE:
+        start, exclude = pointer, busy_out
+    elif (state.reserve[i] < 0 and i not in switched
+          and occ[i * n + state.lock[i]] < threshold):
+        start = (state.lock[i] + 1) % n
+        exclude = busy_out | (1 << state.lock[i])
+    else:
+        return None
+    candidates = rows[i] & ~exclude
+    if not candidates:
+        return None
+    for v, value in assign.items():
+        bit = 1 << (v % n)
+        urgent_open &= ~bit
+        if value:
+            urgent_set |= bit
+    urgent = (urgent_set | urgent_open) & candidates
+    if urgent:
+        j = first_rr(urgent, start, n)
+        if urgent_open >> j & 1:
+            raise NeedFlag(i * n + j)
+        return j, True
+    return first_rr(candidates, start, n), False
+
+
+def _grants(n, state, busy, asked):
     askers = {}
     for i, (j, urgent) in asked.items():
         entry = askers.setdefault(j, [0, 0])
@@ -746,8 +783,10 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
         if state.out_state[j] != FREE or busy[n + j]:
             continue
         winner[first_rr(urgent_mask or all_mask, state.out_ptr[j], n)] = j
+    return winner
 
-    # updates
+
+def _apply_round(n, state, conn, occ, asked, winner, requests):
     for i, (j, urgent) in asked.items():
         won = winner.get(i) == j
         if state.in_state[i] == IDLE:
@@ -767,7 +806,290 @@ def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open,
             state.reserve[i] = j
             state.out_state[j] = RESERVED
             state.countdown[i] = occ[i * n + state.lock[i]]
+
+
+def _busy_outputs(n, busy):
+    return sum(1 << j for j in range(n) if busy[n + j])
+
+
+def async_slot(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open, assign, cap,
+               threshold):
+    """One slot of EDRRM with every flag given: lock checks, then one
+    request-grant round.
+
+    state is changed in place. urgent_set and urgent_open are per-input masks
+    of VOQs whose URGENT flag is set or undecided; assign resolves undecided
+    flags, and NeedFlag is raised for one that the round needs. Returns the
+    connection requests and the release and cap-expiry counts."""
+    requests = []
+    releases, expiries, switched, _ = _lock_checks(n, state, busy, occ, served, cap, requests)
+    busy_out = _busy_outputs(n, busy)
+    asked = {}
+    for i in range(n):
+        if busy[i]:
+            continue
+        row = {v: value for v, value in assign.items() if v // n == i}
+        request = _request(n, state, i, state.in_ptr[i], busy_out, rows, occ, threshold,
+                           switched, urgent_set[i], urgent_open[i], row)
+        if request is not None:
+            asked[i] = request
+    winner = _grants(n, state, busy, asked)
+    _apply_round(n, state, conn, occ, asked, winner, requests)
     return requests, releases, expiries
+
+
+def _canonical(alternatives):
+    return tuple(sorted(alternatives, key=lambda item: (item[0], sorted(item[1]))))
+
+
+def async_round(n, state, conn, busy, occ, rows, served, urgent_set, urgent_open, epochs, cap,
+                threshold, limit, guide=None):
+    """One slot of EDRRM over every pointer alternative and undecided flag.
+
+    A URGENT flag of row i only steers the request of input i, so each input
+    is searched on its own. Only inputs whose possible requests reach a free
+    output are combined, because a request to an output that is not free is
+    refused whatever the others do. A refused input keeps its possible
+    pointers as alternatives. guide, when given, is the map that the trace
+    shows after the next boundary, and only outcomes leading to it are kept.
+    Returns a list of ((state, requests, releases, expiries), assumed flags)
+    and whether the search was cut off by limit."""
+    base = state.copy()
+    requests = []
+    releases, expiries, switched, pointed = _lock_checks(n, base, busy, occ, served, cap,
+                                                        requests)
+
+    # A pointer set by the checks ends the alternatives, whose flags then
+    # split the outcome
+    starts = [frozenset()]
+    for i in sorted(pointed & base.alts.keys()):
+        choices = {}
+        for _, ones in base.alts.pop(i):
+            keep_minimal(choices, None, ones)
+        starts = [start | ones for start in starts for ones in choices[None]]
+
+    # possible requests of each input
+    busy_out = _busy_outputs(n, busy)
+    possible = {}
+    for i in range(n):
+        if busy[i]:
+            continue
+        alternatives = base.alts.get(i, ((base.in_ptr[i], frozenset()),))
+        entries = []
+        for pointer, ones in alternatives:
+            row_set, row_open = urgent_set[i], urgent_open[i]
+            ones = frozenset(item for item in ones if epochs[item[0]] == item[2]
+                             and not row_set >> (item[0] % n) & 1)
+            for v, _, _ in ones:
+                row_set |= 1 << (v % n)
+                row_open &= ~(1 << (v % n))
+            stack = [{}]
+            while stack:
+                assign = stack.pop()
+                try:
+                    request = _request(n, base, i, pointer, busy_out, rows, occ, threshold,
+                                       switched, row_set, row_open, assign)
+                except NeedFlag as need:
+                    stack.append({**assign, need.voq: 0})
+                    stack.append({**assign, need.voq: 1})
+                    continue
+                assumed = frozenset((v, FLAG_URGENT, epochs[v])
+                                    for v, value in assign.items() if value)
+                entries.append((request, pointer, ones | assumed))
+        groups = {}
+        for entry in entries:
+            request = entry[0]
+            asks = request is not None and base.out_state[request[0]] == FREE
+            groups.setdefault(request if asks else None, []).append(entry)
+        possible[i] = list(groups.items())
+
+    # Inputs that can ask one free output compete; groups of inputs that
+    # share no free output are searched apart
+    before = applied_map(conn, requests)
+    wanted = None
+    if guide is not None:
+        wanted = {(i, j) for i, j in enumerate(guide) if j >= 0 and j != before[i]}
+        # an input that the guide shows newly connected must win that output
+        for i, j in wanted:
+            groups = [group for group in possible.get(i, ())
+                      if group[0] is not None and group[0][0] == j]
+            if groups and base.in_state[i] == IDLE:
+                possible[i] = groups
+    owner = list(range(2 * n))
+
+    def root(k):
+        while owner[k] != k:
+            owner[k] = owner[owner[k]]
+            k = owner[k]
+        return k
+
+    asks = {i: {key[0] for key, _ in groups if key is not None} for i, groups in possible.items()}
+    for i, outputs in asks.items():
+        for j in outputs:
+            owner[root(n + j)] = root(i)
+    parts = {}
+    for i in possible:
+        parts.setdefault(root(i) if asks[i] else ("alone", i), []).append(i)
+
+    budget = limit * GUIDED_SEARCH
+    overflow = False
+    results = []
+    for inputs in parts.values():
+        found, cut = _search_part(n, base, conn, busy, occ, possible, inputs, wanted, budget)
+        overflow |= cut
+        if not found:
+            return [], overflow
+        results.append(found)
+
+    outcomes = []
+    for combo in product(*results):
+        if len(outcomes) >= limit:
+            overflow = True
+            break
+        result = base.copy()
+        changes = list(requests)
+        assumed = set()
+        for inputs_state, outputs_state, part_changes, pointers in combo:
+            for i, values in inputs_state:
+                (result.in_state[i], result.lock[i], result.count[i], result.reserve[i],
+                 result.countdown[i]) = values
+            for j, values in outputs_state:
+                result.out_state[j], result.out_ptr[j] = values
+            changes += part_changes
+            for i, alternatives in pointers.items():
+                result.alts.pop(i, None)
+                if len(alternatives) == 1:
+                    result.in_ptr[i], ones = alternatives[0]
+                    assumed |= ones
+                else:
+                    result.alts[i] = _canonical(alternatives)
+        changes[len(requests):] = sorted(changes[len(requests):])
+        if guide is not None and applied_map(conn, changes) != list(guide):
+            continue
+        for start in starts:
+            outcomes.append(((result.copy() if len(starts) > 1 else result, changes, releases,
+                              expiries), frozenset(assumed | start)))
+    return outcomes, overflow
+
+
+def _search_part(n, base, conn, busy, occ, possible, inputs, wanted, budget):
+    """Every outcome of a set of inputs that compete for the same free
+    outputs. Outcomes equal but for the pointers of one input are merged into
+    one with the union of those pointers, as pointers of different inputs are
+    independent. Returns the outcomes and whether the search was cut off."""
+    inputs = sorted(inputs)
+    outputs = sorted({key[0] for i in inputs for key, _ in possible[i] if key is not None})
+
+    # An output is settled once the last input that can ask it has chosen,
+    # and a guide then prunes every choice that gives it another owner.
+    last = {}
+    for depth, i in enumerate(inputs):
+        for key, _ in possible[i]:
+            if key is not None:
+                last[key[0]] = depth
+    settles = {}
+    for j, depth in last.items():
+        settles.setdefault(depth, []).append(j)
+
+    def harmless(i, j):
+        return base.in_state[i] != IDLE or conn[i] == j or (i, j) in wanted
+
+    def rank(i, key):
+        # order of section 9.2: urgent requests first, then round robin
+        return key[1], -((i - base.out_ptr[key[0]]) % n)
+
+    rescuers = {}
+    for depth, i in enumerate(inputs if wanted is not None else ()):
+        for key, _ in possible[i]:
+            if key is not None and harmless(i, key[0]):
+                rescuers.setdefault(key[0], []).append((depth, rank(i, key)))
+
+    def consistent(picked, depth):
+        # the best asker so far must be harmless or lose to a harmless one
+        best = {}
+        for i, (key, _) in zip(inputs, picked):
+            if key is not None and (key[0] not in best or rank(i, key) > best[key[0]][0]):
+                best[key[0]] = (rank(i, key), i)
+        for j, (top, i) in best.items():
+            if last[j] > depth and not harmless(i, j):
+                if not any(later > depth and better > top
+                           for later, better in rescuers.get(j, ())):
+                    return False
+        for j in settles.get(depth, ()):
+            askers = {i: key for i, (key, _) in zip(inputs, picked)
+                      if key is not None and key[0] == j}
+            owner = next(iter(_grants(n, base, busy, askers)), None)
+            change = (owner is not None and base.in_state[owner] == IDLE
+                      and conn[owner] != j)
+            need = [i for i, k in wanted if k == j]
+            if (need or change) and need != ([owner] if change else []):
+                return False
+        return True
+
+    combos = []
+    overflow = False
+    if wanted is not None and any(i in inputs and (base.in_state[i] != IDLE or j not in outputs)
+                                  for i, j in wanted):
+        return [], overflow
+    stack = [()]
+    runs = 0
+    while stack:
+        picked = stack.pop()
+        runs += 1
+        if runs > budget:
+            overflow = True
+            break
+        depth = len(picked) - 1
+        if picked and wanted is not None and not consistent(picked, depth):
+            continue
+        if len(picked) == len(inputs):
+            combos.append(picked)
+            continue
+        for group in reversed(possible[inputs[len(picked)]]):
+            stack.append(picked + (group,))
+
+    found = []
+    for combo in combos:
+        chosen = dict(zip(inputs, combo))
+        result = base.copy()
+        changes = []
+        asked = {i: chosen[i][0] for i in inputs if chosen[i][0] is not None}
+        idle = {i: result.in_state[i] == IDLE for i in inputs}
+        winner = _grants(n, result, busy, asked)
+        _apply_round(n, result, conn, occ, asked, winner, changes)
+        if wanted is not None and set(changes) != {(i, j) for i, j in wanted if i in chosen}:
+            continue
+        pointers = {}
+        for i in inputs:
+            options = {}
+            for request, pointer, ones in chosen[i][1]:
+                if idle[i] and request is not None:
+                    j, urgent = request
+                    if winner.get(i) == j or urgent:
+                        pointer = j
+                    else:
+                        pointer = (j + 1) % n
+                keep_minimal(options, pointer, ones)
+            pointers[i] = minimal_outcomes(options)
+        inputs_state = tuple((i, (result.in_state[i], result.lock[i], result.count[i],
+                                  result.reserve[i], result.countdown[i])) for i in inputs)
+        outputs_state = tuple((j, (result.out_state[j], result.out_ptr[j])) for j in outputs)
+        found.append([inputs_state, outputs_state, tuple(changes), pointers])
+
+    for i in inputs:
+        groups = {}
+        for inputs_state, outputs_state, changes, pointers in found:
+            rest = tuple((k, _canonical(pointers[k])) for k in inputs if k != i)
+            key = (inputs_state, outputs_state, changes, rest)
+            if key in groups:
+                union = {}
+                for pointer, ones in groups[key][3][i] + pointers[i]:
+                    keep_minimal(union, pointer, ones)
+                groups[key][3][i] = minimal_outcomes(union)
+            else:
+                groups[key] = [inputs_state, outputs_state, changes, dict(pointers)]
+        found = list(groups.values())
+    return found, overflow
 
 
 # -----------------------------------------------------------------------------
@@ -1125,6 +1447,8 @@ class Model:
         self.end = trace.end if trace.end is not None else (trace.cycles[-1] if trace.cycles else 0)
         self.slot_cycles = [e.cycle for e in trace.events if e.kind == "SLOT"]
         self.cmdv_at = {e.cycle: e.args[0] for e in trace.events if e.kind == "CMDV"}
+        self.cmdv_cycles = sorted(self.cmdv_at)
+        self.reset_cycles = [e.cycle for e in trace.events if e.kind == "RESET"]
         self.cmd_lines = [(e.cycle, e) for e in trace.events if e.kind == "CMD"]
         self.cmd_cycles = [cycle for cycle, _ in self.cmd_lines]
         self._fresh()
@@ -1164,6 +1488,7 @@ class Model:
         self.lfsr = self.active.lfsr_seed
         self.age_change_slot = 0
         self.resend = False
+        self.cfg_written = False
         self.served = {}
         self.max_check = None
 
@@ -1216,22 +1541,32 @@ class Model:
         self.branches = self.branches[:1]
 
     def _set_branches(self, branches, cycle):
+        # Candidates of equal state merge only where one assumes a subset of
+        # the other's live flags, so every candidate stays one path through
+        # the flag windows.
+        # Flags whose window has passed are set on every path, so assuming
+        # them tells the candidates nothing.
+        voqs = self.voqs
+        settled = voqs.flag_states(cycle, self.slot, self.active.age_limit, self.age_change_slot,
+                                   self.boundaries, self.window)
         merged = {}
-        order = []
+        sets = {}
         for branch in branches:
+            branch.assumed = {
+                (v, flag): epoch for (v, flag), epoch in branch.assumed.items()
+                if epoch == (voqs.hs_epoch[v] if flag == FLAG_HS_SAT else voqs.ss_epoch[v])
+                and settled[flag][v] != F_SET}
             key = branch.key()
-            if key in merged:
-                kept = merged[key]
-                kept.assumed = {k: v for k, v in kept.assumed.items()
-                                if branch.assumed.get(k) == v}
-            else:
-                merged[key] = branch
-                order.append(key)
-        result = [merged[key] for key in order]
+            ones = frozenset(branch.assumed.items())
+            if keep_minimal(sets, key, ones):
+                merged[(key, ones)] = branch
+        result = [merged[item] for item in minimal_outcomes(sets)]
         if len(result) > self.max_branches:
             self.stats["overflows"] += 1
             if self.first_overflow is None:
                 self.first_overflow = cycle
+            # keep the candidates that assume the fewest set flags
+            result.sort(key=lambda branch: len(branch.assumed))
             result = result[:self.max_branches]
         self.branches = result
         self.stats["max_candidates"] = max(self.stats["max_candidates"], len(result))
@@ -1377,8 +1712,7 @@ class Model:
                 if config_legal(self.shadow, self.n):
                     self._activate(self.shadow.copy(), c + 1)
                 else:
-                    self.log.error(c, ERR_CFG)
-                    self._status_event(c)
+                    self._cfg_error(c)
             cfg = self.active
             self.frames_running = bool(cfg.enable)
             self.frame_slot = 0
@@ -1781,9 +2115,9 @@ class Model:
                 guide = self._guide(branch)
                 if guide is not None:
                     self.stats["guided"] += 1
-                    outcomes, after, overflow = self._solve(mode, keys, options, busy_in,
-                                                            busy_out, rotation, lfsr_before,
-                                                            guide, 16 * self.max_outcomes)
+                    outcomes, after, overflow = self._solve(
+                        mode, keys, options, busy_in, busy_out, rotation, lfsr_before, guide,
+                        GUIDED_SEARCH * self.max_outcomes)
                     if not outcomes:
                         outcomes, after, _ = self._solve(mode, keys, {}, busy_in, busy_out,
                                                          rotation, lfsr_before, None)
@@ -1823,6 +2157,23 @@ class Model:
         return iterative_solve(self.n, self.iterations, keys, options, busy_in, busy_out, lfsr,
                                limit, guide)
 
+    def _later_boundary(self, change, later):
+        """Cycle of the later-th boundary after cycle change within the same
+        run, or None."""
+        index = bisect_right(self.slot_cycles, change) + later - 1
+        if index >= len(self.slot_cycles):
+            return None
+        present = self.slot_cycles[index]
+        return present if present < self._next_reset(change) else None
+
+    def _next_reset(self, cycle):
+        index = bisect_right(self.reset_cycles, cycle)
+        return self.reset_cycles[index] if index < len(self.reset_cycles) else INF
+
+    def _last_reset(self, cycle):
+        index = bisect_right(self.reset_cycles, cycle)
+        return self.reset_cycles[index - 1] if index else -1
+
     def _observed_map(self, change, later=1):
         """Map after the boundary in cycle change, as the trace shows it.
 
@@ -1830,21 +2181,48 @@ class Model:
         stands after that change (section 10.2), so a candidate that leads to
         another map is dropped there anyway. Returns None when no command is
         presented at that boundary."""
-        index = bisect_right(self.slot_cycles, change) + later - 1
-        if index >= len(self.slot_cycles):
-            return None
-        present = self.slot_cycles[index]
+        present = self._later_boundary(change, later)
         tag = self.cmdv_at.get(present)
         if tag is None:
             return None
         start = bisect_right(self.cmd_cycles, present - 1)
         for cycle, event in self.cmd_lines[start:]:
+            if cycle >= self._next_reset(present):
+                break
             if event.args[0] == tag:
                 conn = [-1] * self.n
                 for i, j in event.args[3].items():
                     conn[i] = j
                 return conn
         return None
+
+    def _quiet(self, change, later=1):
+        """True when the trace shows that the boundary in cycle change made no
+        map change: the next boundary presents no command although the last
+        command presented before it was accepted in time (section 10.2)."""
+        present = self._later_boundary(change, later)
+        if present is None or present in self.cmdv_at:
+            return False
+        last = bisect_right(self.cmdv_cycles, present - 1)
+        if not last or self.cmdv_cycles[last - 1] < self._last_reset(present):
+            return True
+        shown = self.cmdv_cycles[last - 1]
+        tag = self.cmdv_at[shown]
+        start = bisect_right(self.cmd_cycles, shown - 1)
+        for cycle, event in self.cmd_lines[start:]:
+            if cycle >= present:
+                break
+            if event.args[0] == tag:
+                return True
+        return False
+
+    def _async_guide(self, branch):
+        """Map after the next boundary as the trace shows it, or None."""
+        guide = self._observed_map(self.slot_cycle, later=2)
+        if (guide is None and len(branch.outstanding) + 2 < OUTSTANDING_MAX
+                and self._quiet(self.slot_cycle, later=2)):
+            guide = list(branch.conn)
+        return guide
 
     def _guide(self, branch):
         """Observed map after the coming frame boundary, or None."""
@@ -1906,6 +2284,11 @@ class Model:
                 apply(child, result)
                 self._assume(child, ones)
                 branches.append(child)
+        if not branches:
+            # Only a search cut off by the limit leaves no outcome at all
+            self._mismatch(c, "DECISION", "an outcome within the candidate limit",
+                           "none found")
+            return
         self._set_branches(branches, c)
 
     @staticmethod
@@ -1920,8 +2303,8 @@ class Model:
         urgent = voqs.urgent_states(c, self.slot, cfg.age_limit, self.age_change_slot,
                                     self.boundaries, self.window)
         marked = np.nonzero(urgent)[0]
-        outcomes_all = []
         any_undecided = False
+        masks = []
         for branch in self.branches:
             urgent_set = [0] * n
             urgent_open = [0] * n
@@ -1934,45 +2317,37 @@ class Model:
                     urgent_set[v // n] |= 1 << (v % n)
                 elif state == F_UNDECIDED:
                     urgent_open[v // n] |= 1 << (v % n)
-            if any(urgent_open):
+            if any(urgent_open) or branch.arb.alts:
                 any_undecided = True
-            outcomes = []
-            stack = [{}]
-            runs = 0
-            while stack:
-                assign = stack.pop()
-                runs += 1
-                if runs > self.max_outcomes:
+            masks.append((urgent_set, urgent_open))
+
+        # A candidate that cannot lead to the map of the command two
+        # boundaries on is dropped. If none can, the search runs unguided so
+        # that the comparison of that command reports the mismatch.
+        guided = self.observe
+        while True:
+            outcomes_all = []
+            for branch, (urgent_set, urgent_open) in zip(self.branches, masks):
+                guide = self._async_guide(branch) if guided else None
+                outcomes, overflow = async_round(
+                    n, branch.arb, branch.conn, branch.busy, voqs.occ, voqs.rows, self.served,
+                    urgent_set, urgent_open, voqs.ss_epoch, cfg.service_cap, cfg.threshold,
+                    self.max_outcomes, guide)
+                if overflow:
                     self.stats["overflows"] += 1
                     if self.first_overflow is None:
                         self.first_overflow = c
-                    break
-                arb = branch.arb.copy()
-                try:
-                    requests, releases, expiries = async_slot(
-                        n, arb, branch.conn, branch.busy, voqs.occ, voqs.rows, self.served,
-                        urgent_set, urgent_open, assign, cfg.service_cap, cfg.threshold)
-                except NeedFlag as need:
-                    stack.append({**assign, need.voq: 0})
-                    stack.append({**assign, need.voq: 1})
-                    continue
-                ones = frozenset((v, FLAG_URGENT, voqs.ss_epoch[v])
-                                 for v, value in assign.items() if value)
-                outcomes.append(((arb, requests, releases, expiries), ones))
-            if len(outcomes) > 1 and self.observe:
-                observed = self._observed_map(self.slot_cycle, later=2)
-                if observed is not None:
-                    kept = [o for o in outcomes if applied_map(branch.conn, o[0][1]) == observed]
-                    if kept:
-                        outcomes = kept
-            merged = {}
-            for result, ones in outcomes:
-                key = (result[0].key(), tuple(result[1]), result[2], result[3])
-                if key in merged:
-                    merged[key] = (merged[key][0], merged[key][1] & ones)
-                else:
-                    merged[key] = (result, ones)
-            outcomes_all.append((branch, list(merged.values())))
+                merged = {}
+                results = {}
+                for result, ones in outcomes:
+                    key = (result[0].key(), tuple(result[1]), result[2], result[3])
+                    merged.setdefault(key, result)
+                    keep_minimal(results, key, ones)
+                outcomes_all.append((branch, [(merged[key], ones)
+                                              for key, ones in minimal_outcomes(results)]))
+            if not guided or any(outcomes for _, outcomes in outcomes_all):
+                break
+            guided = False
 
         def apply(branch, result):
             arb, requests, releases, expiries = result
@@ -1995,6 +2370,7 @@ class Model:
             old = self.shadow.get(addr)
             self.shadow.set(addr, (old & ~mask) | (data & mask))
             self.shadow_line.append((c + 1, self.shadow.copy()))
+            self.cfg_written = True
             if not self._at(self.active_line, c).enable:
                 if config_legal(self.shadow, self.n):
                     if self.shadow != self.active:
@@ -2006,8 +2382,7 @@ class Model:
                                 and self.next_boundary > c + 2):
                             self.next_boundary = max(c + 3, self.slot_cycle + self.active.slot_len)
                 else:
-                    self.log.error(c, ERR_CFG)
-                    self._status_event(c)
+                    self._cfg_error(c)
         elif addr == REG_COMMAND:
             value = data & mask
             if value & 1:
@@ -2023,6 +2398,13 @@ class Model:
         elif addr == REG_ERR_IRQ_EN:
             old = self.irq_en_line[-1][1]
             self.irq_en_line.append((c + 1, ((old & ~mask) | (data & mask)) & 0x3FF))
+            self._status_event(c)
+
+    def _cfg_error(self, c):
+        # Raised by the first failing check after a shadow write only (11.3)
+        if self.cfg_written:
+            self.cfg_written = False
+            self.log.error(c, ERR_CFG)
             self._status_event(c)
 
     @staticmethod
@@ -2187,5 +2569,4 @@ class Model:
         return self._register_values(self.branches[0], cycle, addr)[0]
 
     def passed(self):
-        return (self.mismatch_count == 0 and not self.violations
-                and self.stats["overflows"] == 0 and self.trace.end is not None)
+        return self.mismatch_count == 0 and not self.violations and self.trace.end is not None

@@ -426,6 +426,90 @@ def test_edrrm_undecided_flags_match_enumeration():
         assert lazy == brute
 
 
+def test_edrrm_pointer_alternatives_match_enumeration():
+    # Every pointer alternative and flag assignment run one at a time through
+    # async_slot must give exactly the states that async_round lists
+    rng = random.Random("pointer alternatives")
+    n = 4
+    epochs = [0] * (n * n)
+    for _ in range(300):
+        pairs = {(i, j): rng.randint(1, 4) for i in range(n) for j in range(n)
+                 if rng.random() < 0.5}
+        occ, rows = engine(n, pairs)
+        nonempty = [i * n + j for i, j in pairs]
+        known = [0] * n
+        open_mask = [0] * n
+        open_voqs = rng.sample(nonempty, min(4, len(nonempty)))
+        for v in open_voqs:
+            open_mask[v // n] |= 1 << (v % n)
+        for v in nonempty:
+            if v not in open_voqs and rng.random() < 0.2:
+                known[v // n] |= 1 << (v % n)
+        base = rm.AsyncState(n)
+        base.in_ptr = [rng.randrange(n) for _ in range(n)]
+        base.out_ptr = [rng.randrange(n) for _ in range(n)]
+        for i in range(n):
+            j = rng.randrange(n)
+            if rng.random() < 0.3 and base.out_state[j] == rm.FREE and occ[i * n + j]:
+                base.in_state[i] = rm.LOCKED
+                base.lock[i] = j
+                base.out_state[j] = rm.HELD
+                base.count[i] = rng.randrange(3)
+            elif rng.random() < 0.5:
+                row_open = [v for v in open_voqs if v // n == i]
+                alternatives = {(p, frozenset()) for p in rng.sample(range(n), 2)}
+                if row_open:
+                    alternatives.add((rng.randrange(n),
+                                      frozenset({(row_open[0], rm.FLAG_URGENT, 0)})))
+                base.alts[i] = rm._canonical(alternatives)
+        busy = [False] * n + [rng.random() < 0.15 for _ in range(n)]
+        served = {i: base.lock[i] for i in range(n) if base.lock[i] >= 0 and rng.random() < 0.5}
+        conn = [-1] * n
+
+        def plain(state):
+            choices = [state.alts.get(i, ((state.in_ptr[i], frozenset()),)) for i in range(n)]
+            for combo in product(*choices):
+                flat = state.copy()
+                flat.alts = {}
+                flat.in_ptr = [pointer for pointer, _ in combo]
+                yield flat, [ones for _, ones in combo]
+
+        brute = {}
+        for start, forced in plain(base):
+            loose = list(open_voqs)
+            for combo in product((0, 1), repeat=len(loose)):
+                assign = dict(zip(loose, combo))
+                if any(assign[v] == 0 for ones in forced for v, _, _ in ones):
+                    continue
+                state = start.copy()
+                requests, releases, _ = rm.async_slot(n, state, conn, busy, occ, rows, served,
+                                                      known, open_mask, assign, 2, 3)
+                flags = {v for v, value in assign.items() if value}
+                brute.setdefault((state.key(), tuple(requests), releases), []).append(flags)
+        listed = set()
+        outcomes, overflow = rm.async_round(n, base, conn, busy, occ, rows, served, known,
+                                            open_mask, epochs, 2, 3, 10 ** 6)
+        assert not overflow
+        for (state, requests, releases, _), assumed in outcomes:
+            for flat, alternative in plain(state):
+                item = (flat.key(), tuple(requests), releases)
+                listed.add(item)
+                # the flags a listed state assumes set are set on a path to it
+                needed = {v for ones in [assumed] + alternative for v, _, _ in ones}
+                assert any(needed <= flags for flags in brute.get(item, []))
+        assert listed == set(brute)
+
+        # a guide keeps exactly the outcomes that lead to its map
+        for guide in {tuple(rm.applied_map(conn, list(requests))) for _, requests, _ in brute}:
+            outcomes, _ = rm.async_round(n, base, conn, busy, occ, rows, served, known,
+                                         open_mask, epochs, 2, 3, 10 ** 6, list(guide))
+            guided = {(flat.key(), tuple(requests), releases)
+                      for (state, requests, releases, _), _ in outcomes
+                      for flat, _ in plain(state)}
+            assert guided == {item for item in brute
+                              if tuple(rm.applied_map(conn, list(item[1]))) == guide}
+
+
 # -----------------------------------------------------------------------------
 # Model over traces
 # -----------------------------------------------------------------------------
@@ -574,6 +658,62 @@ def test_illegal_write_while_disabled():
     assert model.read_values(79, rm.REG_FRAME_LEN) == {4}
 
 
+def cfg_errors(model, cycle):
+    return model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_CFG_ERRORS)
+
+
+def test_illegal_shadow_raised_once_per_write():
+    # m = 4 gives 64 < 78 cycles. Written in cycle 100, it fails at the frame
+    # boundaries of slots 12, 20 and 28 but raises only at slot 12. Written
+    # again in cycle 470, it raises once more at slot 36 (section 11.3)
+    lines = preamble(4, ctrl=0x1) + ["W 100 0x01c 0x4 0xf", "W 470 0x01c 0x4 0xf", "END 700"]
+    model = run_free(lines)
+    assert cfg_errors(model, boundary(12) - 1) == {0}
+    assert cfg_errors(model, boundary(12) + 20) == {1}
+    assert cfg_errors(model, boundary(36) - 1) == {1}
+    assert cfg_errors(model, boundary(36) + 20) == {2}
+    assert cfg_errors(model, 699) == {2}
+    assert model.read_values(699, rm.REG_LOOKAHEAD + rm.ACTIVE_OFFSET) == {5}
+    assert model.read_values(699, rm.REG_STATUS) == {1}
+    assert model.read_values(699, rm.REG_ERR_STATUS) == {1 << rm.ERR_CFG}
+
+
+def test_shadow_write_in_frame_boundary_cycle():
+    # The boundary of slot 12 checks the set written in cycle 100 and raises.
+    # A write completing in that boundary cycle is checked only at slot 20,
+    # where it raises again although the set was illegal all along
+    start = boundary(12)
+    lines = preamble(4, ctrl=0x1) + ["W 100 0x01c 0x4 0xf", f"W {start} 0x01c 0x3 0xf",
+                                     "END 600"]
+    model = run_free(lines)
+    assert cfg_errors(model, start + 20) == {1}
+    assert cfg_errors(model, boundary(20) - 1) == {1}
+    assert cfg_errors(model, boundary(20) + 20) == {2}
+    assert cfg_errors(model, 599) == {2}
+
+
+def test_legal_write_in_frame_boundary_cycle_waits():
+    # a legal set written in the boundary cycle of slot 12 raises nothing and
+    # becomes active only after the boundary of slot 20
+    start = boundary(12)
+    model = run_free(preamble(4, ctrl=0x1) + [f"W {start} 0x014 0x6 0xf", "END 400"])
+    assert model.read_values(boundary(20), rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {8}
+    assert model.read_values(boundary(20) + 1, rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {6}
+    assert cfg_errors(model, 399) == {0}
+
+
+def test_illegal_set_while_disabled_raises_per_write():
+    # K = 4 with m = 5 is rejected at once and raises nothing more while it
+    # stays. Setting ENABLE is a new write of the same illegal set, so it
+    # raises again and the scheduler stays disabled
+    lines = preamble(4) + ["W 60 0x014 0x4 0xf", "W 300 0x008 0x1 0xf", "END 400"]
+    model = run_free(lines)
+    assert cfg_errors(model, 299) == {1}
+    assert cfg_errors(model, 399) == {2}
+    assert model.read_values(399, rm.REG_CTRL + rm.ACTIVE_OFFSET) == {0}
+    assert not [item for item in predicted(model, "SLOT") if item[3]]
+
+
 def test_write_active_two_cycles_after_while_disabled():
     # while ENABLE is 0 a legal write completing in cycle 60 is active from
     # cycle 62 (section 11.2): ACT_FRAME_LEN still reads 8 in cycle 61
@@ -636,6 +776,55 @@ def test_undecided_flag_resolved_by_command(winner):
     assert model.passed(), [str(m) for m in model.mismatches]
     assert [b.match for b in model.branches] == [None]
     assert model.stats["candidates_dropped"] == 1
+
+
+def test_keep_minimal_assumption_sets():
+    store = {}
+    a, b = frozenset({(1, 0, 0)}), frozenset({(2, 0, 0)})
+    assert rm.keep_minimal(store, "state", a | b)
+    # fewer assumed flags allow every future of more, so they replace them
+    assert rm.keep_minimal(store, "state", a)
+    assert not rm.keep_minimal(store, "state", a | b)
+    # incomparable sets stay apart: merging them would allow both flags clear
+    assert rm.keep_minimal(store, "state", b)
+    assert sorted(map(sorted, store["state"])) == [[(1, 0, 0)], [(2, 0, 0)]]
+    assert rm.keep_minimal(store, "state", frozenset())
+    assert rm.minimal_outcomes(store) == [("state", frozenset())]
+
+
+@pytest.mark.parametrize("winner", [0, 1])
+def test_candidate_limit_never_makes_a_pass(winner):
+    # With one candidate the model keeps the first outcome only. The run
+    # whose command matches it still passes; the other fails as undecided,
+    # never as a pass the unlimited model would not give
+    cmd = [f"CMDV {boundary(13)} 1",
+           f"CMD {boundary(13)} 1 {1 << winner:#x} 0x1 {winner}:0"]
+    lines = undecided_lines() + frame_outputs(cmd) + [f"END {boundary(13) + 4}"]
+    trace = parse_lines(sorted_lines(lines))
+    full = rm.Model(trace).run()
+    cut = rm.Model(trace, max_branches=1).run()
+    assert full.passed() and full.stats["overflows"] == 0
+    assert cut.stats["overflows"] == 1
+    kept = rm.Model(trace, observe=False, max_branches=1).run().branches[0].conn
+    assert cut.passed() == (kept[winner] == 0)
+    assert not cut.passed() or cut.mismatch_count == 0
+
+
+def test_command_guide_reads_the_trace():
+    lines = ["N 4", "RESET 0", "RUN 4",
+             "SLOT 5 0 0", "SLOT 21 1 0", "CMDV 21 0", "SLOT 37 2 0", "CMD 40 0 0xf 0xf -",
+             "SLOT 53 3 0", "SLOT 69 4 0", "RESET 80", "RUN 84", "SLOT 85 0 0", "END 100"]
+    model = rm.Model(parse_lines(lines))
+    # the command of slot 1 waits for ready past the boundary of slot 2, so
+    # slot 2 may have had changes that it could not present
+    assert model._observed_map(5, later=1) == [-1] * 4
+    assert not model._quiet(5, later=2)
+    # it is accepted before slot 3, which presents nothing, so slot 2 made
+    # no change
+    assert model._quiet(21, later=2)
+    # a boundary after a reset belongs to another run
+    assert model._later_boundary(53, later=2) is None
+    assert not model._quiet(53, later=2)
 
 
 def test_undecided_flag_rejects_other_matching():
