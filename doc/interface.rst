@@ -301,7 +301,10 @@ change of the weight selection does.
 
 A change of CTRL.WEIGHT at a frame boundary changes the keys of all nonempty
 VOQs at once. The sorter then reinserts every entry, and reports of an input
-stop while its backlog is at the limit.
+stop while its backlog is at the limit. Reinsertion takes up to N cycles, more
+than the snapshot hold allows, so in greedy mode the frame that starts at that
+boundary takes no snapshot (section 7.4). The iterative mode reads the keys
+directly and is not affected.
 
 5.4 Sweep and flags
 -------------------
@@ -392,8 +395,12 @@ The old connection of i and the old connection of j are torn down. An
 unmatched port keeps its connection unless its partner receives a new one. A
 matching not delivered in time is dropped, the old connections stay, and a
 late-matching error is raised. A frame boundary whose snapshot was not taken
-(the first frame after enable, or a frame that started in asynchronous mode)
-applies nothing and raises no error.
+applies nothing and raises no error. No snapshot is taken in the following
+frames.
+
+* The first frame after enable.
+* A frame that started in asynchronous mode.
+* In greedy mode, a frame whose starting boundary changed CTRL.WEIGHT.
 
 8 Iterative Frame Mode
 ======================
@@ -637,13 +644,14 @@ changes the shadow only. At every frame boundary the shadows are checked and,
 if legal, become active from the cycle after the boundary cycle. The new
 values govern the frame that starts at that boundary, including its first
 slot's length. A write that completes in the frame boundary cycle itself waits
-for the next frame boundary. A SLOT_LEN that becomes active while the
-scheduler is disabled governs the running slot, which ends once it has lasted
-the new length, or in the next cycle if it already has. While the active ENABLE
-is 0, every write is
-checked at once and, if legal, becomes active two cycles after it completes,
-so the scheduler can be set up and enabled with no frame running. Clearing ENABLE takes effect at the
-next frame boundary.
+for the next frame boundary if the scheduler stays enabled. A SLOT_LEN that
+becomes active while the scheduler is disabled governs the running slot, which
+ends once it has lasted the new length, or in the next cycle if it already
+has. A write after which the active ENABLE is 0, that is 0 in the cycle after
+the write completes, is checked in that cycle and, if legal, becomes active two
+cycles after it completes, so the scheduler can be set up and enabled with no
+frame running. This includes a write that completes in the boundary cycle
+that clears ENABLE. Clearing ENABLE takes effect at the next frame boundary.
 
 11.3 Legality
 -------------
