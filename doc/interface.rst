@@ -302,9 +302,8 @@ change of the weight selection does.
 A change of CTRL.WEIGHT at a frame boundary changes the keys of all nonempty
 VOQs at once. The sorter then reinserts every entry, and reports of an input
 stop while its backlog is at the limit. Reinsertion takes up to N cycles, more
-than the snapshot hold allows, so in greedy mode the frame that starts at that
-boundary takes no snapshot (section 7.4). The iterative mode reads the keys
-directly and is not affected.
+than the snapshot hold allows, so the next greedy snapshot is skipped (section
+7.4). The iterative mode reads the keys directly and is not affected.
 
 5.4 Sweep and flags
 -------------------
@@ -400,7 +399,11 @@ frames.
 
 * The first frame after enable.
 * A frame that started in asynchronous mode.
-* In greedy mode, a frame whose starting boundary changed CTRL.WEIGHT.
+* In greedy mode, a frame in which the active CTRL.WEIGHT changed after the
+  previous snapshot slot of a frame mode (or after reset, if there was none)
+  and up to its own snapshot slot. A snapshot slot counts whether or not its
+  snapshot was taken. A change while the scheduler is disabled counts as
+  well.
 
 8 Iterative Frame Mode
 ======================

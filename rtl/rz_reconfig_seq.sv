@@ -59,6 +59,7 @@ module rz_reconfig_seq
       .slot_len_i   (cfg.cfg.slot_len),
       .frame_len_i  (cfg.cfg.frame_len),
       .lookahead_i  (cfg.cfg.lookahead),
+      .weight_i     (cfg.cfg.weight),
       .slot_start_o (slot_start),
       .slot_count_o (slot_count_o),
       .frame_start_o(frame_start),

@@ -9,11 +9,12 @@ module rz_slot_timer
     input logic rst_ni,
 
     // Active configuration
-    input logic                 enable_i,
-    input rz_mode_e             mode_i,
-    input logic     [CFG_W-1:0] slot_len_i,
-    input logic     [CFG_W-1:0] frame_len_i,
-    input logic     [CFG_W-1:0] lookahead_i,
+    input logic                   enable_i,
+    input rz_mode_e               mode_i,
+    input logic       [CFG_W-1:0] slot_len_i,
+    input logic       [CFG_W-1:0] frame_len_i,
+    input logic       [CFG_W-1:0] lookahead_i,
+    input rz_weight_e             weight_i,
 
     // Time base
     output logic               slot_start_o,
@@ -98,19 +99,35 @@ module rz_slot_timer
   // ---------------------------------------------------------------------------
   // Snapshot slot
   // ---------------------------------------------------------------------------
-  logic              frame_mode;
-  logic [WIDE_W-1:0] snap_slot;
-  logic              snap_q;
+  logic                    frame_mode;
+  logic       [WIDE_W-1:0] snap_slot;
+  logic                    snap_slot_hit;
+  logic                    snap_q;
+  rz_weight_e              weight_q;
+  logic                    weight_change;
+  logic                    weight_changed_q;
+  logic                    resort_pending;
 
   assign frame_mode = (mode_i == MODE_GREEDY) || (mode_i == MODE_ITER);
-  assign snap_slot  = WIDE_W'(frame_len_i) - WIDE_W'(lookahead_i);
+  assign snap_slot = WIDE_W'(frame_len_i) - WIDE_W'(lookahead_i);
+  assign snap_slot_hit = slot_start_q && enable_i && !frame_start && frame_mode
+                      && (WIDE_W'(frame_slot_q) + 1'b1 == snap_slot);
+
+  // A weight change dirties every sorted entry, and reinsertion takes up to N
+  // cycles, longer than the snapshot hold. The next greedy snapshot slot after
+  // the change is therefore skipped.
+  assign weight_change = weight_i != weight_q;
+  assign resort_pending = weight_changed_q || weight_change;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      snap_q <= 1'b0;
+      snap_q           <= 1'b0;
+      weight_q         <= WEIGHT_LENGTH;
+      weight_changed_q <= 1'b0;
     end else begin
-      snap_q <= slot_start_q && enable_i && !frame_start && frame_mode
-             && (WIDE_W'(frame_slot_q) + 1'b1 == snap_slot);
+      snap_q           <= snap_slot_hit && !(resort_pending && (mode_i == MODE_GREEDY));
+      weight_q         <= weight_i;
+      weight_changed_q <= weight_change || (weight_changed_q && !snap_slot_hit);
     end
   end
 
