@@ -23,13 +23,13 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
                 --x-assign unique --x-initial unique \
                 -CFLAGS "-O1 -fno-var-tracking" -LDFLAGS -lm
 
-.PHONY: all ci lint elab test test-unit test-top test-sw test-long formal mutants \
+.PHONY: all ci lint elab test test-unit test-top test-sw test-long coverage formal mutants \
         synth synth-units pnr clean
 
 all: lint elab test
 
 # What continuous integration runs
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -66,11 +66,13 @@ elab-%:
 	  script syn/elab_checks.ys"
 
 # -----------------------------------------------------------------------------
-# Tests
+# Tests and coverage
 # -----------------------------------------------------------------------------
+TEST_LISTS := --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
+
+# The builds below N = 64 are instrumented, and coverage merges their data
 test: test-sw
-	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
-	  --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
+	$(PYTHON) dv/scripts/run_tests.py --coverage --build $(BUILD) --jobs $(JOBS) $(TEST_LISTS)
 	$(PYTHON) dv/model/check_half_max.py $(GREEDY_TRACES)
 	$(PYTHON) dv/model/check_half_max.py --random 300 --ports 16 --seed half_max_random
 	$(PYTHON) dv/model/polling.py --ports 16 --guard 10 --load 0.9 \
@@ -92,6 +94,10 @@ test-unit:
 test-top:
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --list dv/tests/cases/top_tests.txt
+
+# Merges the coverage data written by make test
+coverage: test
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) $(TEST_LISTS)
 
 # Long large-build runs, before a release
 test-long:

@@ -10,6 +10,10 @@
 A unit test passes when the simulator exits 0 and prints 'TEST PASSED'. A top
 test must also pass the reference model's trace check. A test marked
 known_issue is run and reported, and its failure does not fail the suite.
+
+With --coverage, builds below the large size are instrumented for line,
+branch and cover-property coverage, and each of their runs writes coverage.dat
+into its run folder. Large builds stay uninstrumented for their compile time.
 """
 
 import argparse
@@ -35,6 +39,10 @@ LARGE_PORTS = 64
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
 SIM_TIMEOUT_S = 1800
+
+# Testbench files are left uninstrumented by the configuration file
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
+COVERAGE_FILE = "coverage.dat"
 
 
 class Test:
@@ -74,16 +82,21 @@ def read_lists(paths):
     return tests
 
 
-def build_dir(build, key):
+def instrumented(coverage, key):
+    return coverage and key[2] < LARGE_PORTS
+
+
+def build_dir(build, key, covered):
     tb_top, _, n_ports = key
-    return os.path.join(build, "sim", f"{tb_top}_n{n_ports}")
+    return os.path.join(build, "sim", f"{tb_top}_n{n_ports}{'_cov' if covered else ''}")
 
 
-def build(build_root, key, jobs):
+def build(build_root, key, jobs, covered):
     tb_top, tb_f, n_ports = key
-    out = build_dir(build_root, key)
+    out = build_dir(build_root, key, covered)
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
+           *(COVERAGE_FLAGS if covered else []),
            "-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
            "--top-module", tb_top, f"-GN_PORTS={n_ports}",
            "--Mdir", out, "-o", tb_top,
@@ -95,11 +108,17 @@ def build(build_root, key, jobs):
     return result.returncode == 0, took, os.path.join(out, "build.log")
 
 
-def run(test, build_root):
-    binary = os.path.join(build_dir(build_root, test.build_key), test.tb_top)
+def run(test, build_root, coverage):
+    covered = instrumented(coverage, test.build_key)
+    binary = os.path.join(build_dir(build_root, test.build_key, covered), test.tb_top)
     run_dir = os.path.join(build_root, "runs", test.label.replace(":", "_"))
     os.makedirs(run_dir, exist_ok=True)
+    coverage_path = os.path.join(run_dir, COVERAGE_FILE)
+    if os.path.exists(coverage_path):
+        os.remove(coverage_path)
     cmd = [binary, f"+SEED={test.seed}", *test.plusargs]
+    if covered:
+        cmd.append(f"+verilator+coverage+file+{coverage_path}")
     if not any(arg.startswith("+TEST=") for arg in test.plusargs):
         cmd.insert(1, f"+TEST={test.name}")
     start = time.time()
@@ -134,6 +153,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--list", action="append", required=True)
     parser.add_argument("--only", default="", help="run only tests whose label contains this")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument builds below the large size for coverage")
     args = parser.parse_args()
     build_root = os.path.abspath(args.build)
 
@@ -147,7 +168,8 @@ def main():
     built = {}
     build_jobs = max(1, args.jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=2) as pool:
-        jobs = {pool.submit(build, build_root, k, build_jobs): k for k in keys}
+        jobs = {pool.submit(build, build_root, k, build_jobs, instrumented(args.coverage, k)): k
+                for k in keys}
         for job in futures.as_completed(jobs):
             key = jobs[job]
             ok, took, log = job.result()
@@ -162,7 +184,7 @@ def main():
             if not built[test.build_key]:
                 results.append((test, False, 0.0, "build failed", []))
                 continue
-            pending.append(pool.submit(run, test, build_root))
+            pending.append(pool.submit(run, test, build_root, args.coverage))
         for job in futures.as_completed(pending):
             results.append(job.result())
             test, passed, took, detail, figures = results[-1]

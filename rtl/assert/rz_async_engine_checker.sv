@@ -278,4 +278,23 @@ module rz_async_engine_checker
                            && (!input_locked_q[i] || (lock_output_q[i] != was_output_q[i])));
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic kept_connection;
+
+  assign kept_connection = link.active && ((link.conn_valid & ~input_locked_q) != '0);
+
+  c_async_reservation :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) input_reserved_q != '0);
+
+  c_async_release :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.release_lock != '0);
+
+  c_async_cap_expiry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.cap_expiry != '0);
+
+  c_async_kept_connection :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kept_connection);
+
 endmodule

@@ -214,4 +214,28 @@ module rz_greedy_matcher_checker
                      |-> entry_key_i[i][rank_i[i][match_output_i[i]]].nonempty);
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic equal_heads;
+
+  always_comb begin
+    equal_heads = 1'b0;
+    for (int i = 0; i + 1 < N_PORTS; i++) begin
+      if (entry_key_i[i][0].nonempty && (entry_key_i[i][0] == entry_key_i[i+1][0])) begin
+        equal_heads = 1'b1;
+      end
+    end
+  end
+
+  c_greedy_full_matching :
+  cover property (disable iff (!rst_ni) valid_i && (match_valid_i == '1));
+
+  c_greedy_busy_masked :
+  cover property (disable iff (!rst_ni) snap_i && (mode_i == MODE_GREEDY) && ((in_busy_i | out_busy_i) != '0)
+                  && ((in_busy_i & out_busy_i) != '1));
+
+  c_greedy_equal_heads :
+  cover property (disable iff (!rst_ni) frozen_i && equal_heads);
+
 endmodule

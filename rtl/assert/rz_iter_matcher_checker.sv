@@ -115,4 +115,30 @@ module rz_iter_matcher_checker
   assert property (disable iff (!rst_ni) valid_i |-> (match_valid_i & ~pair_nonempty) == '0)
   else $error("rz_iter_matcher: pair matched on an empty VOQ");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic equal_requests;
+
+  always_comb begin
+    equal_requests = 1'b0;
+    for (int i = 0; i + 1 < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        if (key_i[i][j].nonempty && (key_i[i][j] == key_i[i+1][j])) begin
+          equal_requests = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_iter_full_matching :
+  cover property (disable iff (!rst_ni) valid_i && (match_valid_i == '1));
+
+  c_iter_busy_masked :
+  cover property (disable iff (!rst_ni) snap_i && (mode_i == MODE_ITER)
+                  && ((in_busy_i | out_busy_i) != '0) && ((in_busy_i & out_busy_i) != '1));
+
+  c_iter_equal_requests :
+  cover property (disable iff (!rst_ni) snap_i && (mode_i == MODE_ITER) && equal_requests);
+
 endmodule

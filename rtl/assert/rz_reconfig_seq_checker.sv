@@ -15,6 +15,10 @@ module rz_reconfig_seq_checker
     // Configuration
     rz_cfg_if.seq cfg,
 
+    // Events and asynchronous link
+    rz_event_if.seq events,
+    rz_async_if.seq link,
+
     // Time base and grants
     input logic                           slot_start_o,
     input logic                           frame_start_o,
@@ -433,5 +437,70 @@ module rz_reconfig_seq_checker
                        |-> !busy[side][p] || moved[side][p]);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  rz_mode_e             mode_q;
+  logic                 enable_q;
+  logic     [CFG_W-1:0] frame_len_q;
+  logic                 partial_command;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mode_q      <= MODE_GREEDY;
+      enable_q    <= 1'b0;
+      frame_len_q <= '0;
+    end else begin
+      mode_q      <= cfg.cfg.mode;
+      enable_q    <= cfg.cfg.enable;
+      frame_len_q <= cfg.cfg.frame_len;
+    end
+  end
+
+  assign partial_command = fab_cmd_valid_o && (fab_cmd_in_mask_o != '0)
+                        && (fab_cmd_in_mask_o != '1);
+
+  c_cmd_stalled :
+  cover property (fab_cmd_valid_o && !fab_cmd_ready_i);
+
+  c_cmd_window_full :
+  cover property (outstanding == TAG_SPACE);
+
+  c_partial_command :
+  cover property (partial_command);
+
+  c_all_granted :
+  cover property (grant_valid_o == '1);
+
+  c_late_matching :
+  cover property (events.late_matching);
+
+  c_late_ack :
+  cover property (events.late_ack);
+
+  c_ack_timeout :
+  cover property (events.ack_timeout);
+
+  c_bad_ack :
+  cover property (events.bad_ack);
+
+  c_skipped_acks :
+  cover property (events.skipped_acks != '0);
+
+  c_resend :
+  cover property (cfg.resend);
+
+  c_mode_switch :
+  cover property (enable_q && cfg.cfg.enable && (cfg.cfg.mode != mode_q));
+
+  c_frame_len_change :
+  cover property (enable_q && cfg.cfg.enable && (cfg.cfg.frame_len != frame_len_q));
+
+  c_guard_len_change :
+  cover property (enable_q && cfg.cfg.enable && (cfg.cfg.guard_len != guard_len_q));
+
+  c_async_entry :
+  cover property (link.load_locks);
 
 endmodule

@@ -247,4 +247,78 @@ module rz_voq_state_checker
     ));
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic               frame_slot_q;
+  logic [N_PORTS-1:0] resync_q;
+  logic               report_stalled;
+  logic               report_busy_input;
+  logic               resync_ended;
+  logic               voq_emptied;
+  logic               urgent_key;
+  logic               saturated_key;
+
+  always_ff @(posedge clk_i) begin
+    resync_q <= rep_resync_o;
+    if (!rst_ni) begin
+      frame_slot_q <= 1'b0;
+    end else if (cfg.slot_start) begin
+      frame_slot_q <= cfg.frame_start;
+    end
+  end
+
+  always_comb begin
+    voq_emptied   = 1'b0;
+    urgent_key    = 1'b0;
+    saturated_key = 1'b0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        if (past_valid_q && (occupancy_q[i][j] != '0) && (occupancy[i][j] == '0)) begin
+          voq_emptied = 1'b1;
+        end
+        if (keys.key[i][j].urgent) begin
+          urgent_key = 1'b1;
+        end
+        if (keys.key[i][j].saturated) begin
+          saturated_key = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign report_stalled    = (s_rep_tvalid_i & ~s_rep_tready_o & ~rep_resync_o) != '0;
+  assign report_busy_input = (accept & ~rep_resync_o & snap.in_busy) != '0;
+  assign resync_ended      = past_valid_q && ((~rep_resync_o & resync_q) != '0);
+
+  c_report_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) report_stalled);
+
+  c_report_busy_input :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) report_busy_input);
+
+  c_resync_ended :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) resync_ended);
+
+  c_voq_empty_in_frame_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) frame_slot_q && voq_emptied);
+
+  c_urgent_key :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) urgent_key);
+
+  c_saturated_key :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) saturated_key);
+
+  c_underflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.underflow != '0);
+
+  c_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.overflow != '0);
+
+  c_bad_report :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.bad_report != '0);
+
+  c_stale_grant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.stale_grant != '0);
+
 endmodule

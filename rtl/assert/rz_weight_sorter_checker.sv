@@ -127,4 +127,27 @@ module rz_weight_sorter_checker
   a_change_marks_dirty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prev_valid_q |-> changes_dirty);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic stamp_keys;
+
+  always_comb begin
+    stamp_keys = 1'b0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      if (entry_key_i[i][0].nonempty && entry_key_i[i][0].by_stamp) begin
+        stamp_keys = 1'b1;
+      end
+    end
+  end
+
+  c_sort_backlog_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) backlog_full_i != '0);
+
+  c_sort_hold_with_backlog :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(hold_i) && (dirty_i != '0));
+
+  c_sort_by_age :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) frozen_i && stamp_keys);
+
 endmodule

@@ -1,0 +1,223 @@
+=========
+Test Plan
+=========
+
+1 Environment
+=============
+
+The block is verified by simulation in Verilator with every checker bound and
+its assertions on, and by SymbiYosys proofs at N = 4. The six units with the
+hardest control (VOQ state, weight sorter, greedy matcher, iterative matcher,
+asynchronous engine and reconfiguration sequencer) have testbenches of their
+own. The top-level testbench drives behavioral line-card and fabric-driver
+models through the flat ports of rz_top, and the Python reference model checks
+the grant and command trace of every top-level test. Every test runs on a
+fixed seed with a readable name.
+
+The test lists are given in the following table.
+
+=====================  ==================================================  =============
+List                   Contents                                            Target
+=====================  ==================================================  =============
+unit_tests.txt         Unit testbenches at N = 16 and N = 4                make test
+top_tests.txt          Top-level tests at N = 16 and N = 64                make test
+long_tests.txt         Unit testbenches at N = 64                          make test-long
+=====================  ==================================================  =============
+
+2 Features and Tests
+====================
+
+Each feature of the block is listed in the following table with the tests
+that exercise it and the cover points that show it was reached. Every test
+named beside a cover point hit it in make test, except where the test runs
+only at N = 64, which is not instrumented (section 4.1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Report channels, backpressure and resynchronization after reset
+     - Unit voq_corner_cases, voq_random_traffic, voq_backlog_stress; top
+       reset_mid_traffic
+     - c_report_stalled, c_resync_ended
+   * - VOQ counters, underflow, overflow, stale grants and bad reports
+     - Unit voq_corner_cases, voq_random_traffic; top err_reports, and top
+       err_stale_grant at N = 64
+     - c_underflow, c_overflow, c_stale_grant, c_bad_report
+   * - Sweep, urgent and saturated flags
+     - Unit voq_sweep_bound, voq_saturation; top greedy_age
+     - c_urgent_key, c_saturated_key
+   * - Incremental sort, backlog limit and drain
+     - Unit sorter_granite, sorter_harbor, sorter_meadow; top greedy_age
+     - c_sort_backlog_full, c_sort_hold_with_backlog, c_sort_by_age
+   * - Greedy frame matching with masking
+     - Unit greedy_all; top greedy_basic, greedy_age
+     - c_greedy_full_matching, c_greedy_busy_masked
+   * - Iterative frame matching with LFSR tie-break
+     - Unit iter_all; top iter_basic
+     - c_iter_full_matching, c_iter_busy_masked
+   * - Equal weights
+     - Top greedy_equal_weights, iter_equal_weights
+     - c_greedy_equal_heads, c_iter_equal_requests
+   * - A VOQ emptying on the frame boundary
+     - Top voq_empty_at_boundary
+     - c_voq_empty_in_frame_slot
+   * - Asynchronous locks, kept connections, early search and service cap
+     - Unit async_all; top async_heavy, async_mean_delay
+     - c_async_entry, c_async_release, c_async_kept_connection,
+       c_async_reservation, c_async_cap_expiry
+   * - Partial reconfiguration, command backpressure and tag window
+     - Unit seq_all; top fabric_not_ready
+     - c_partial_command, c_cmd_stalled, c_cmd_window_full
+   * - Acknowledgments late, lost, skipped or with a wrong tag, and resend
+     - Unit seq_all; top ack_late, ack_lost_resend, ack_wrong_tag
+     - c_late_ack, c_ack_timeout, c_skipped_acks, c_bad_ack, c_resend
+   * - Reports for a port in mid-reconfiguration
+     - Top report_busy_port
+     - c_report_busy_input
+   * - Grants and late matchings
+     - Unit seq_all; top greedy_basic
+     - c_all_granted, c_late_matching
+   * - K or L rewritten mid-frame
+     - Unit seq_all; top kl_rewrite
+     - c_frame_len_change, c_guard_len_change
+   * - Mode switch under traffic
+     - Unit seq_all; top mode_switch
+     - c_mode_switch
+   * - Registers, legality checks and interrupt
+     - Top illegal_cfg, err_reports
+     - None defined for the register unit
+
+3 Cover Points
+==============
+
+The cover points are cover properties in the checkers, sampled on the rising
+clock edge outside reset. Each must be hit at least once by the tests of
+make test. They are listed in the following table.
+
+=========================  =================  =======================================================
+Cover point                Checker of         Hit when
+=========================  =================  =======================================================
+c_report_stalled           rz_voq_state       A report is held with tready low outside resync
+c_report_busy_input        rz_voq_state       A report is accepted for an input in reconfiguration
+c_resync_ended             rz_voq_state       rep_resync_o falls on an input
+c_voq_empty_in_frame_slot  rz_voq_state       A VOQ empties in the first slot of a frame
+c_urgent_key               rz_voq_state       Any key has its urgent flag set
+c_saturated_key            rz_voq_state       Any key has its saturated flag set
+c_underflow                rz_voq_state       An underflow event
+c_overflow                 rz_voq_state       An overflow event
+c_bad_report               rz_voq_state       A bad-report event
+c_stale_grant              rz_voq_state       A stale-grant event
+c_sort_backlog_full        rz_weight_sorter   An input reaches its backlog limit
+c_sort_hold_with_backlog   rz_weight_sorter   A snapshot hold starts with entries still dirty
+c_sort_by_age              rz_weight_sorter   A frozen list is headed by a key compared by stamp
+c_greedy_full_matching     rz_greedy_matcher  A greedy result matches every input
+c_greedy_busy_masked       rz_greedy_matcher  A greedy snapshot with some ports busy, not all
+c_greedy_equal_heads       rz_greedy_matcher  Frozen lists of adjacent inputs share a head key
+c_iter_full_matching       rz_iter_matcher    An iterative result matches every input
+c_iter_busy_masked         rz_iter_matcher    An iterative snapshot with some ports busy, not all
+c_iter_equal_requests      rz_iter_matcher    An iterative snapshot with two equal keys to one output
+c_async_reservation        rz_async_engine    An input holds an early-search reservation
+c_async_release            rz_async_engine    A lock is released
+c_async_cap_expiry         rz_async_engine    A lock ends at the service cap
+c_async_kept_connection    rz_async_engine    A connection is kept without a lock
+c_cmd_stalled              rz_reconfig_seq    A fabric command is held with ready low
+c_cmd_window_full          rz_reconfig_seq    Every tag is outstanding
+c_partial_command          rz_reconfig_seq    A command changes some inputs, not all
+c_all_granted              rz_reconfig_seq    Every input is granted in one slot
+c_late_matching            rz_reconfig_seq    A late-matching event
+c_late_ack                 rz_reconfig_seq    A late-acknowledgment event
+c_ack_timeout              rz_reconfig_seq    An acknowledgment timeout
+c_bad_ack                  rz_reconfig_seq    A bad-acknowledgment event
+c_skipped_acks             rz_reconfig_seq    Acknowledgments are skipped
+c_resend                   rz_reconfig_seq    A resend is requested
+c_mode_switch              rz_reconfig_seq    The active mode changes while enabled
+c_frame_len_change         rz_reconfig_seq    The active FRAME_LEN changes while enabled
+c_guard_len_change         rz_reconfig_seq    The active GUARD_LEN changes while enabled
+c_async_entry              rz_reconfig_seq    Asynchronous mode is entered and locks are loaded
+=========================  =================  =======================================================
+
+4 Coverage
+==========
+
+4.1 Measurement
+---------------
+
+make test builds every testbench below N = 64 with Verilator's line and user
+coverage, and each run writes its own coverage data. Verilator reports two
+kinds of code point: line points for blocks and for the arms of if, else and
+case statements, and branch points for an if without an else and for each arm
+of a conditional operator. Both are counted as the tool reports them. The
+design files of rtl/ are instrumented. The testbenches and the checkers get no
+line or branch points, and the checkers' cover properties are counted as user
+points.
+
+make coverage merges the data of the last make test with verilator_coverage,
+so it runs after make test and builds nothing itself. Each point is keyed by
+its module and source position before the merge, so a line counts as covered
+when any test reached it in any instance and at any size. The summary, the
+annotated sources and the list of uncovered lines are written below the build
+folder. The target fails when a run's data is missing. A test listed as a
+known issue is counted when its run leaves data, and is reported as not
+counted when it does not.
+
+The N = 64 builds are not instrumented, because their build and runs already
+take the longest part of make test. They run the same source as the N = 16
+build, and code elaborated only at N = 64 has no point in the figures.
+
+4.2 Targets
+-----------
+
+Line coverage and branch coverage of the design must each reach 90 %, and
+every cover point must be hit at least once.
+
+4.3 Exclusions
+--------------
+
+A point is excluded only by a row of the exclusion list
+(dv/coverage/exclusions.tsv). A row names the file, the code text on the first
+excluded line, the text of the last one where the row spans a function, the
+kind of point (any, or one such as if or case) and the reason. Rows are keyed
+to code text rather than line numbers, and a row that matches no point fails
+the target.
+
+The exclusions are summarized in the following table. Every one of them is
+either code that runs only at elaboration, code that no shipped port count
+reaches, or a point that Verilator cannot count.
+
+=========================  =====================================================  ======
+File                       Excluded code                                          Points
+=========================  =====================================================  ======
+rz_greedy_lane.sv          Constant function rank_bit_masks                       3
+rz_greedy_matcher.sv       Constant function output_bit_masks                     3
+rz_iter_matcher.sv         Constant function tree_levels                          2
+rz_iter_matcher.sv         Leaf and level padding loops for N not a power of 4    2
+rz_weight_sorter.sv        Odd tally width for N not a power of two               1
+rz_regs.sv                 Case arms of cfg_word that hold only a return          11
+=========================  =====================================================  ======
+
+4.4 Results
+-----------
+
+The figures of make coverage are listed in the following table. Verilator
+places one line point per block of straight-line code rather than one per
+source line, so its line figure is coarser than a count of lines. Expression
+and toggle coverage are not measured.
+
+======================  ==================  ==================  ===============
+Measure                 Points              Before exclusions   Target
+======================  ==================  ==================  ===============
+Line                    296 of 296, 100 %   296 of 317, 93.4 %  90 %
+Branch                  313 of 313, 100 %   313 of 314, 99.7 %  90 %
+Cover points            37 of 37 hit        37 of 37 hit        Every one
+======================  ==================  ==================  ===============
+
+Every unit reaches 100 % of its line and branch points after the exclusions.
+Before them the lowest units are rz_regs (47 of 58 line points), rz_greedy_lane
+(15 of 18), rz_greedy_matcher (26 of 29), rz_iter_matcher (40 of 44) and
+rz_weight_sorter (29 of 30 branch points). The stale-grant cover point is hit
+only by the VOQ unit tests, because the top-level test of stale grants runs at
+N = 64.
