@@ -394,12 +394,13 @@ The old connection of i and the old connection of j are torn down. An
 unmatched port keeps its connection unless its partner receives a new one. A
 matching not delivered in time is dropped, the old connections stay, and a
 late-matching error is raised. A frame boundary whose snapshot was not taken
-applies nothing and raises no error. No snapshot is taken in the following
-frames.
+applies nothing and raises no error. This is the case at the following
+boundaries.
 
-* The first frame after enable.
-* A frame that started in asynchronous mode.
-* In greedy mode, a frame in which the active CTRL.WEIGHT changed after the
+* The first boundary after enable, because no frame ran before it.
+* A boundary that ends a frame that started in asynchronous mode.
+* In greedy mode, a boundary that ends a frame whose snapshot was skipped. A
+  greedy snapshot is skipped when the active CTRL.WEIGHT changed after the
   previous snapshot slot of a frame mode (or after reset, if there was none)
   and up to its own snapshot slot. A snapshot slot counts whether or not its
   snapshot was taken. A change while the scheduler is disabled counts as

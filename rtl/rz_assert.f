@@ -4,4 +4,6 @@ rtl/assert/rz_voq_state_checker.sv
 rtl/assert/rz_weight_sorter_checker.sv
 rtl/assert/rz_async_engine_checker.sv
 rtl/assert/rz_reconfig_seq_checker.sv
+rtl/assert/rz_weight_sorter_order_checker.sv
+rtl/assert/rz_regs_checker.sv
 rtl/assert/rz_binds.sv

@@ -10,6 +10,8 @@ iter
 async
 voq
 seq
+sorter
+regs
 
 [options]
 mode cover
@@ -19,6 +21,8 @@ iter: depth 12
 async: depth 36
 voq: depth 6
 seq: depth 40
+sorter: depth 8
+regs: depth 8
 
 [engines]
 greedy: smtbmc yices
@@ -26,6 +30,8 @@ iter: smtbmc yices
 async: smtbmc yices
 voq: smtbmc yices
 seq: smtbmc yices
+sorter: smtbmc bitwuzla
+regs: smtbmc bitwuzla
 
 [script]
 greedy: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_greedy_matcher_formal.sv --top rz_greedy_matcher_formal
@@ -33,6 +39,8 @@ iter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_iter_matcher_for
 async: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_async_engine_formal.sv --top rz_async_engine_formal
 voq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_voq_state_formal.sv --top rz_voq_state_formal
 seq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_reconfig_seq_formal.sv --top rz_reconfig_seq_formal
+sorter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_weight_sorter_formal.sv --top rz_weight_sorter_formal
+regs: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_regs_formal.sv --top rz_regs_formal
 prep
 
 [files]
@@ -42,3 +50,5 @@ iter: rz_iter_matcher_formal.sv
 async: rz_async_engine_formal.sv
 voq: rz_voq_state_formal.sv
 seq: rz_reconfig_seq_formal.sv
+sorter: rz_weight_sorter_formal.sv
+regs: rz_regs_formal.sv

@@ -60,10 +60,10 @@ Where the specification leaves a point open, the model reads it as follows.
   the configuration error, whatever its data and strobes.
 * Shadow registers keep their defined bits only; any other address,
   unaligned ones included, is unmapped. Only writes to shadow registers are
-  checked while ENABLE is 0.
+  checked at once.
 * rep_resync_o may rise anywhere from the first reset cycle to the first
   cycle after reset.
-* A snapshot sees fully sorted keys, also right after a weight change."""
+* A greedy snapshot that is taken sees fully sorted keys."""
 
 import heapq
 from bisect import bisect_right
@@ -1487,6 +1487,7 @@ class Model:
         self.rotation = 0
         self.lfsr = self.active.lfsr_seed
         self.age_change_slot = 0
+        self.weight_changed = False
         self.resend = False
         self.cfg_written = False
         self.served = {}
@@ -1762,6 +1763,8 @@ class Model:
         self.active_line.append((from_cycle, cfg.copy()))
         if cfg.lfsr_seed != old.lfsr_seed:
             self.lfsr = cfg.lfsr_seed
+        if cfg.weight != old.weight:
+            self.weight_changed = True
         if cfg.age_limit != old.age_limit and self.slot >= 0:
             self.voqs.settle_urgent(from_cycle - 1, self.slot, old.age_limit,
                                     self.age_change_slot, self.boundaries, self.window)
@@ -2068,7 +2071,12 @@ class Model:
         mode = self.slot_mode
         if mode in (MODE_GREEDY, MODE_ITER):
             if self.frame_slot == self.frame_len - self.active.lookahead:
-                self._snapshot(c, mode)
+                # Every snapshot slot of a frame mode closes the weight-change
+                # window, also one whose snapshot is skipped (7.4)
+                skip = mode == MODE_GREEDY and self.weight_changed
+                self.weight_changed = False
+                if not skip:
+                    self._snapshot(c, mode)
         elif mode == MODE_ASYNC and self.async_running:
             self._async(c)
 
@@ -2371,7 +2379,9 @@ class Model:
             self.shadow.set(addr, (old & ~mask) | (data & mask))
             self.shadow_line.append((c + 1, self.shadow.copy()))
             self.cfg_written = True
-            if not self._at(self.active_line, c).enable:
+            # The active ENABLE of the next cycle decides, so a write in the
+            # boundary cycle that clears ENABLE is checked at once (11.2)
+            if not self._at(self.active_line, c + 1).enable:
                 if config_legal(self.shadow, self.n):
                     if self.shadow != self.active:
                         old_len = self.active.slot_len

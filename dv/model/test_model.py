@@ -556,6 +556,57 @@ def test_greedy_frame_and_grants():
     assert model.rotation == 2
 
 
+def snapshot_cycles(model):
+    return [item["cycle"] for item in model.greedy_snapshots]
+
+
+def matchings(model, cycle):
+    return model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_MATCHINGS)
+
+
+def test_weight_change_skips_next_greedy_snapshot():
+    # WEIGHT = age written in cycle 100 is applied at the boundary of slot 12.
+    # The snapshot slot 15 of that frame is skipped, the boundary of slot 20
+    # applies nothing and raises no error, and slot 23 takes the second
+    # snapshot with rotation pointer 1 (section 7.4)
+    lines = greedy_lines() + ["W 100 0x008 0x9 0xf", "ACK 220 1", "END 460"]
+    model = run_free(lines)
+    assert snapshot_cycles(model) == [boundary(7) + 1, boundary(23) + 1]
+    assert model.rotation == 2
+    assert matchings(model, boundary(20) + 20) == {1}
+    assert matchings(model, boundary(28) + 20) == {2}
+    status = model.read_values(459, rm.REG_ERR_STATUS).pop()
+    assert not status >> rm.ERR_LATE_MATCHING & 1
+
+
+def test_weight_change_while_disabled_skips_first_snapshot():
+    # WEIGHT = age becomes active in cycle 58, before the enable. The first
+    # frame keeps its snapshot slot 7 but takes no snapshot, and the boundary
+    # of slot 12 applies nothing. The snapshot of slot 15 sees three equal age
+    # keys and rotation pointer 0: input 0 takes output 1, input 1 has no free
+    # output left and input 2 takes output 2. The change goes out at slot 21
+    lines = greedy_lines()
+    lines = [line for line in lines if not line.startswith("W 60 ")]
+    lines += ["W 56 0x008 0x8 0xf", "W 60 0x008 0x9 0xf", "END 360"]
+    model = run_free(lines)
+    assert snapshot_cycles(model) == [boundary(15) + 1]
+    assert model.rotation == 1
+    assert matchings(model, boundary(12) + 20) == {0}
+    assert matchings(model, boundary(20) + 20) == {1}
+    assert predicted(model, "CMD")[1] == (boundary(21), "CMD", 1, 0x5, 0x6, {0: 1, 2: 2})
+
+
+def test_iterative_snapshot_slot_ends_weight_window():
+    # The weight change applied at slot 12 enters iterative mode, whose
+    # snapshot slot 15 is taken and closes the window. The greedy frame from
+    # slot 20 then takes its snapshot in slot 23 (section 7.4)
+    lines = greedy_lines() + ["W 100 0x008 0xb 0xf", "W 250 0x008 0x9 0xf", "ACK 220 1",
+                              "END 460"]
+    model = run_free(lines)
+    assert snapshot_cycles(model) == [boundary(7) + 1, boundary(23) + 1]
+    assert matchings(model, boundary(28) + 20) == {3}
+
+
 def test_voq_emptied_before_frame_boundary():
     # a discard empties (1,1) after the snapshot of slot 7; the matching still
     # connects it at slot 12, and no grant follows
@@ -732,6 +783,25 @@ def test_slot_len_while_disabled_governs_running_slot():
     lines = preamble(4) + ["W 56 0x010 0x20 0xf", "W 105 0x010 0x10 0xf", "END 130"]
     slots = [c for c, *_ in predicted(run_free(lines), "SLOT")]
     assert slots == [boundary(s) for s in range(4)] + [85, 108, 124]
+
+
+def test_write_in_boundary_cycle_clearing_enable():
+    # The boundary of slot 12 (cycle 197) applies ENABLE 0, so a write that
+    # completes in that cycle is checked in 198 and is active from 199
+    # (section 11.2)
+    start = boundary(12)
+    lines = preamble(4, ctrl=0x1) + ["W 100 0x008 0x0 0xf", f"W {start} 0x014 0x6 0xf",
+                                     "END 400"]
+    model = run_free(lines)
+    assert model.read_values(start + 1, rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {8}
+    assert model.read_values(start + 2, rm.REG_FRAME_LEN + rm.ACTIVE_OFFSET) == {6}
+    assert model.read_values(399, rm.REG_STATUS) == {0}
+    # an illegal m = 4 (64 < 78 cycles) raises at once, not at a later boundary
+    lines = preamble(4, ctrl=0x1) + ["W 100 0x008 0x0 0xf", f"W {start} 0x01c 0x4 0xf",
+                                     "END 400"]
+    model = run_free(lines)
+    assert cfg_errors(model, start + 20) == {1}
+    assert model.read_values(399, rm.REG_LOOKAHEAD + rm.ACTIVE_OFFSET) == {5}
 
 
 def test_counter_read_window():

@@ -61,3 +61,39 @@ bind rz_greedy_matcher rz_greedy_matcher_checker #(
     .match_valid_i(result.match_valid),
     .match_output_i(result.match_output)
 );
+bind rz_weight_sorter rz_weight_sorter_order_checker #(
+    .N_PORTS(N_PORTS)
+) u_weight_sorter_order_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .key_i(keys.key),
+    .frozen_i(lists.frozen),
+    .entry_output_i(lists.entry_output),
+    .entry_key_i(lists.entry_key)
+);
+bind rz_regs rz_regs_checker #(
+    .N_PORTS(N_PORTS)
+) u_regs_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .word_i(paddr_i[APB_ADDR_W-1:2]),
+    .psel_i(psel_i),
+    .penable_i(penable_i),
+    .pwrite_i(pwrite_i),
+    .pwdata_i(pwdata_i),
+    .pstrb_i(pstrb_i),
+    .frame_start_i(cfg.frame_start),
+    .active_i(cfg.cfg),
+    .cfg_error_i(cfg_error),
+    .error_events_i(error_events),
+    .err_status_i(err_status),
+    .underflow_i(events.underflow),
+    .overflow_i(events.overflow),
+    .bad_report_i(events.bad_report),
+    .stale_grant_i(events.stale_grant),
+    .late_matching_i(events.late_matching),
+    .late_ack_i(events.late_ack),
+    .ack_timeout_i(events.ack_timeout),
+    .bad_ack_i(events.bad_ack),
+    .skipped_acks_i(events.skipped_acks)
+);
