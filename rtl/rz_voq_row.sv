@@ -394,10 +394,12 @@ module rz_voq_row
       end
     end
 
-    // A reset empties every VOQ, so the keys of the nonempty ones change
+    // The sorter is reset together with this row and starts from empty keys,
+    // so a reset raises no change notice. A notice here would fill the sorter
+    // backlog and hold tready low after a one-cycle reset.
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        changed_q[j] <= nonempty[j];
+        changed_q[j] <= 1'b0;
       end else begin
         changed_q[j] <= (write_report[j] && report_lane.changed) ||
                         (write_serve[j] && serve_lane.changed) ||

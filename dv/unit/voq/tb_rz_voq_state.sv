@@ -239,11 +239,13 @@ module tb_rz_voq_state
     for (int f = 0; f < FLAGS; f++) m_flag[i][j][f] = 1'b0;
   endfunction
 
+  // The sorter is reset with the VOQ state, so a reset raises no change notice
   function automatic void model_reset();
     for (int i = 0; i < N_PORTS; i++) begin
       for (int j = 0; j < N_PORTS; j++) begin
-        m_occ[i][j]   = 0;
-        m_head[i][j]  = 0;
+        m_key_prev[i][j] = '0;
+        m_occ[i][j] = 0;
+        m_head[i][j] = 0;
         m_serve[i][j] = 0;
         for (int f = 0; f < FLAGS; f++) begin
           m_flag[i][j][f]    = 1'b0;
