@@ -24,7 +24,7 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
                 -CFLAGS "-O1 -fno-var-tracking" -LDFLAGS -lm
 
 .PHONY: all ci lint elab test test-unit test-top test-sw test-long coverage formal mutants \
-        synth synth-units pnr clean
+        synth synth-units pnr gate clean
 
 all: lint elab test
 
@@ -127,6 +127,54 @@ synth-units:
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation, before a release
+# -----------------------------------------------------------------------------
+# The synthesized N = 4 netlist of make pnr is simulated with the ASAP7 cell
+# models found through FLOW_HOME. GATE_NETLIST may name another N = 4 netlist.
+GATE_N_PORTS ?= 4
+GATE_NETLIST ?= $(abspath $(BUILD))/pnr/n$(GATE_N_PORTS)/results/asap7/rz_n$(GATE_N_PORTS)/base/1_2_yosys.v
+GATE_TEST    ?= greedy_basic
+GATE_SEED    ?= amber_fox
+GATE_RESETS  ?= 1 8
+GATE_DIR     := $(abspath $(BUILD))/gate
+
+# The netlist's rz_top has N_PORTS folded in, so the testbench's parameter
+# override matches nothing, and cell timing is not simulated.
+VL_GATE_FLAGS := $(VL_SIM_FLAGS) --unroll-count 8 -Wno-PINNOTFOUND -Wno-SPECIFYIGN
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -f "$(GATE_NETLIST)" || { echo "gate: FAIL, no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset $(GATE_DIR)/top/run
+	iverilog -g2012 -s tb_rz_gate_reset -o $(GATE_DIR)/reset/tb_rz_gate_reset.vvp \
+	  -c dv/gate/cells.f $(GATE_NETLIST) dv/gate/tb_rz_gate_reset.sv
+	$(VERILATOR) $(VL_GATE_FLAGS) -f dv/tb/files.f -f dv/gate/cells.f $(GATE_NETLIST) \
+	  --top-module tb_rz_top -GN_PORTS=$(GATE_N_PORTS) --Mdir $(GATE_DIR)/top -o tb_rz_top \
+	  > $(GATE_DIR)/top/build.log 2>&1 || { echo "gate: FAIL, see $(GATE_DIR)/top/build.log"; exit 1; }
+	@failed=0; \
+	for cycles in $(GATE_RESETS); do \
+	  for data in zero unknown; do \
+	    log=$(GATE_DIR)/reset/reset_$${cycles}_$${data}.log; \
+	    flag=; if [ $$data = unknown ]; then flag=+UNKNOWN_DATA; fi; \
+	    if vvp -n $(GATE_DIR)/reset/tb_rz_gate_reset.vvp +RESET_CYCLES=$$cycles $$flag \
+	         > $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
+	      echo "pass  reset of $$cycles cycle(s), $$data idle data"; \
+	    else \
+	      echo "FAIL  reset of $$cycles cycle(s), $$data idle data, see $$log"; failed=1; \
+	    fi; \
+	  done; \
+	done; \
+	run=$(GATE_DIR)/top/run; \
+	if (cd $$run && $(GATE_DIR)/top/tb_rz_top +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > sim.log 2>&1) \
+	     && grep -q "TEST PASSED" $$run/sim.log \
+	     && $(PYTHON) dv/model/check_trace.py $$run/trace.log > $$run/model_check.log 2>&1; then \
+	  echo "pass  $(GATE_TEST) $(GATE_SEED) and the reference model's trace check"; \
+	else \
+	  echo "FAIL  $(GATE_TEST) $(GATE_SEED), see $$run"; failed=1; \
+	fi; \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,141 @@
+# Gate-Level Simulation
+
+## 1 Design
+
+The synthesized netlist of the N = 4 build, as written by `make pnr`, is
+simulated with the ASAP7 cell models of the OpenROAD flow. Two checks are run.
+A reset from unknown state runs in Icarus, where every flip-flop of the
+netlist starts at X. A top-level test runs in Verilator on the existing
+top-level testbench, and its trace is compared with the reference model. Both
+simulations are functional with zero delay. The specify blocks of the cell
+models are ignored, and timing is signed off by the static timing of the
+layout flow.
+
+The files are listed in the following table.
+
+| File | Contents |
+|---|---|
+| tb_rz_gate_reset.sv | Reset testbench for Icarus, plain SystemVerilog without classes |
+| cells.f | ASAP7 cell models and the flow's empty tap, filler and decap cells, found through FLOW_HOME |
+
+## 2 Running
+
+The checks are run with `make gate` from the repository root, outside CI and
+before a release, after `make pnr`. FLOW_HOME must name the OpenROAD flow
+directory. The variables of the target are listed in the following table.
+
+| Variable | Default | Meaning |
+|---|---|---|
+| GATE_NETLIST | Synthesized netlist of `make pnr` under the build folder (results/asap7/rz_n4/base/1_2_yosys.v) | Netlist to simulate, which must be an N = 4 build of rz_top |
+| GATE_TEST | greedy_basic | Top-level test run on the netlist |
+| GATE_SEED | amber_fox | Seed name of that test |
+| GATE_RESETS | 1 8 | Reset lengths in cycles for the reset check |
+
+Every reset length runs twice, once with idle data inputs at 0 and once at X.
+The target prints one pass or FAIL line per run and fails when any run fails.
+A missing netlist, FLOW_HOME, tool or TEST PASSED line, a build error and a
+failed trace check all count as failures.
+
+## 3 Reset From Unknown State
+
+rst_ni is held low from time 0 for the given number of clock edges and then
+released. The Interface Specification gives no minimum reset length, so the
+check runs with one cycle, the shortest synchronous reset, and with eight
+cycles, the length used by the top-level testbench.
+
+In every cycle after the first clock edge, each bit of the following control
+outputs must be 0 or 1.
+
+| Output | Width at N = 4 |
+|---|---|
+| s_rep_tready_o | 4 |
+| rep_resync_o | 4 |
+| grant_valid_o | 4 |
+| slot_start_o | 1 |
+| slot_count_o | 17 |
+| frame_start_o | 1 |
+| fab_cmd_valid_o | 1 |
+| irq_o | 1 |
+| pready_o | 1 |
+| pslverr_o | 1 |
+
+The data outputs in the following table must be known while their qualifier
+is high, and are not checked otherwise.
+
+| Output | Qualifier |
+|---|---|
+| grant_port_o of input i | grant_valid_o of input i |
+| fab_cmd_conn_valid_o, fab_cmd_in_mask_o, fab_cmd_out_mask_o, fab_cmd_tag_o | fab_cmd_valid_o |
+| fab_cmd_conn_output_o of input i | fab_cmd_valid_o and fab_cmd_conn_valid_o of input i |
+| prdata_o | APB read access phase |
+
+The run lasts 3,000 cycles after reset. The testbench also checks the
+following values, all taken from the Interface Specification.
+
+| Cycle after reset | Check | Section |
+|---|---|---|
+| While rst_ni is low | s_rep_tready_o, grant_valid_o, slot_start_o, frame_start_o, fab_cmd_valid_o, irq_o and prdata_o are 0, pready_o is 1 | 12 |
+| 0 to 8 | Resync report on every input, taken within 8 cycles, and rep_resync_o falls the cycle after it is taken | 4.3 |
+| 0 to 5 | ID reads 0x525A0100, PARAM reads 0x00006204, an unmapped read returns 0 with pslverr_o | 11.1 |
+| 1 + 16 k | slot_start_o with slot_count_o = k, and no slot_start_o in other cycles | 3.1 |
+| 529 | Start command with tag 0, no connection and both masks all ones | 10.4 |
+| 692 to 697 | COMMANDS and ACKS read 1, ERR_STATUS reads 0 | 11.4, 11.5 |
+| Up to 708 | No frame_start_o, no grant and no second command while disabled | 3.1 |
+| 700 to 707 | LOOKAHEAD = 5, GUARD_LEN = 4, FRAME_LEN = 16, then CTRL enables greedy mode | 11.2, 11.3 |
+| 720 on | One arrival per input per slot, every command acknowledged two cycles after its acceptance | 4.1, 10.3 |
+| 2,996 | ERR_STATUS reads 0, and at least one frame, one grant and a second command were seen | 11.4 |
+| Every cycle | irq_o is 0, with no interrupt enabled, and pready_o is 1 | 11.1, 11.4 |
+
+The grants of the greedy phase are not compared with expected values here.
+That is done by the top-level test.
+
+## 4 Top-Level Test
+
+The top-level testbench (dv/tb) is built by Verilator with the netlist in
+place of the RTL, and GATE_TEST runs with GATE_SEED. The test passes when the
+testbench prints TEST PASSED and `dv/model/check_trace.py` accepts its trace.
+The testbench keeps its own checks and assertions. The checker modules of
+rtl/assert are not bound, because they name RTL internals that synthesis
+removes.
+
+The tool messages that are waived are listed in the following table.
+
+| Tool | Message | Reason |
+|---|---|---|
+| Verilator | PINNOTFOUND on the N_PORTS parameter of rz_top | The netlist has N_PORTS folded in and no parameter left. The reset check reads PARAM, which gives the netlist's N_PORTS. |
+| Verilator | SPECIFYIGN in the cell models | Cell timing is not simulated |
+| Verilator | TIMESCALEMOD on the netlist modules | The netlist has no timescale, and it has no delays |
+| Icarus | "sorry: ifnone with an edge-sensitive path" at three lines of the sequential cell models | These are path delays of DFFASRHQNx1, a flip-flop with asynchronous set and reset that the netlist does not use, and delays are not simulated |
+
+## 5 Results
+
+The results in the following table were measured with `make gate`, with
+GATE_NETLIST naming the N = 4 netlist of `make synth SYN_N_PORTS=4`
+(1_2_yosys.v). The whole target took about 7 minutes, of which the Verilator
+build of the netlist took 4 to 5 minutes with two jobs. The same target gave
+the same five results on the netlist of `make pnr`, which was synthesized from
+an earlier state of the RTL. The routed netlist has not been simulated.
+
+| Run | Result | Run time |
+|---|---|---|
+| Reset of 1 cycle, idle data at 0 | FAIL, s_rep_tready_o of every input is X in cycles 1 and 2 and from cycle 5 to the end of the run, no report counts as taken, and after the scheduler is enabled grant_valid_o, fab_cmd_valid_o and the ERR_STATUS read are X as well | 17 s |
+| Reset of 1 cycle, idle data at X | FAIL, as above | 22 s |
+| Reset of 8 cycles, idle data at 0 | Pass, with 9 commands, 9 frames and 364 grants | 43 s |
+| Reset of 8 cycles, idle data at X | Pass, as above | 50 s |
+| greedy_basic, amber_fox | Pass, with 0 mismatches in the trace check over 1,312 grants, 42 commands and 1,366 slot boundaries | 27 s, and 1 s for the trace check |
+
+The testbench built by that run also passed the trace check with greedy_basic
+(cobalt_heron), greedy_age (quiet_river) and greedy_equal_weights (amber_fox),
+each run by hand.
+
+## 6 Known Issues
+
+- A reset of one cycle leaves s_rep_tready_o unknown. The change flags of the
+  VOQ rows (flip-flops g_row[i].u_row.changed_q in rz_voq_state) have no reset.
+  In the first cycle after a one-cycle reset they still hold their power-up
+  value, the sorter's dirty bits load it at the next edge, and the backlog
+  limit that gates s_rep_tready_o follows. In silicon the flags take arbitrary
+  values, so entries can be marked dirty after reset. In simulation the unknown
+  value stays in the sorter for the whole run. A reset of two cycles passes the
+  check (GATE_RESETS=2). Either the flags get a reset, or section 12 of the
+  Interface Specification states a minimum reset length.
