@@ -2,7 +2,6 @@
 # Makefile : synthesis, timing and layout with the OpenROAD flow
 # =============================================================================
 
-BUILD       ?= $(abspath ../build/syn)
 N_PORTS     ?= 64
 PNR_N_PORTS ?= 4
 PNR_STEP    ?= finish
@@ -19,6 +18,10 @@ export TMPDIR := /tmp
 
 ifeq ($(strip $(FLOW_HOME)),)
   $(error FLOW_HOME must name the OpenROAD flow directory)
+endif
+
+ifeq ($(strip $(BUILD)),)
+  $(error BUILD must name an absolute build directory)
 endif
 
 # One flow run per size and top, each on its own snapshot of the RTL so that a

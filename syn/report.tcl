@@ -150,59 +150,218 @@ if {$stage eq "synth"} {
 # The reset net is unbuffered before placement, so its worst slack is given on
 # its own line and its paths are then cut for the rest of this report only. The
 # SDC keeps them, and layout times them like any other input.
+#
+# OpenSTA gives each input delay a tag of its own, and seeding the tags of one
+# clock takes time that grows with the square of their number. A unit run can
+# have 90,000 input ports, so the inputs are timed in batches. The first pass
+# removes every input delay and times the paths from flip-flops. The second
+# pass cuts every path launched by core_clock and applies the SDC's own delays
+# to one batch at a time, each batch on a virtual clock of its own with the
+# period and edges of core_clock.
+set input_batch 1000
+
+# Worst slack per endpoint over both passes, and the worst paths of each kind
+set endpoint_slack [dict create]
+set path_rows [dict create reg2reg {} to_port {} from_port {}]
+
+proc collect_violators {} {
+  foreach path_end [find_timing_paths -path_delay max -scenes WC -slack_max 0 \
+                      -group_path_count 100000 -endpoint_path_count 1] {
+    set endpoint [get_full_name [get_property $path_end endpoint]]
+    set slack [get_property $path_end slack]
+    if {![dict exists $::endpoint_slack $endpoint] || $slack < [dict get $::endpoint_slack $endpoint]} {
+      dict set ::endpoint_slack $endpoint $slack
+    }
+  }
+}
+
+proc collect_paths {kind group} {
+  set worst none
+  foreach path_end [find_timing_paths -path_delay max -scenes WC -path_group $group \
+                      -group_path_count $::path_count -endpoint_path_count 1 -sort_by_slack] {
+    set slack [get_property $path_end slack]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+    }
+    dict lappend ::path_rows $kind [list $slack \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]] \
+      [path_units $path_end]]
+  }
+  return $worst
+}
+
+proc min_slack {first second} {
+  if {$first eq "none"} {
+    return $second
+  }
+  if {$second eq "none" || $first < $second} {
+    return $first
+  }
+  return $second
+}
+
+proc slack_text {slack} {
+  if {$slack eq "none"} {
+    return none
+  }
+  return [format %.1f $slack]
+}
+
+# Input delays as applied by the SDC, which must be the same on every data port
+proc sdc_input_delay {sdc_file edge} {
+  set channel [open $sdc_file]
+  set text [read $channel]
+  close $channel
+  set delays {}
+  foreach {line value} [regexp -all -inline -line \
+      "^set_input_delay (\[0-9.\]+) -clock \\\[get_clocks \\{core_clock\\}\\\] -$edge " $text] {
+    lappend delays $value
+  }
+  set delays [lsort -unique -real $delays]
+  if {[llength $delays] != 1} {
+    error "expected one -$edge input delay on core_clock in $sdc_file, found [llength $delays]"
+  }
+  return [lindex $delays 0]
+}
+
+# Period and edges of core_clock as the SDC creates it
+proc sdc_clock_edges {sdc_file} {
+  set channel [open $sdc_file]
+  set text [read $channel]
+  close $channel
+  if {![regexp -line {^create_clock -name core_clock -period ([0-9.]+)(?: -waveform \{([0-9. ]+)\})? } \
+          $text -> period waveform]} {
+    error "no create_clock for core_clock in $sdc_file"
+  }
+  if {$waveform eq ""} {
+    set waveform [list 0 [expr {$period / 2.0}]]
+  }
+  return [list -period $period -waveform $waveform]
+}
+
 if {$stage eq "synth"} {
+  set sdc_file $::env(RESULTS_DIR)/1_synth.sdc
+  set input_max_delay [sdc_input_delay $sdc_file max]
+  set input_min_delay [sdc_input_delay $sdc_file min]
+
+  set data_inputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[get_full_name $port] ne "rst_ni"} {
+      lappend data_inputs $port
+    }
+  }
+  unset_input_delay -clock core_clock $data_inputs
+  puts "timing paths from flip-flops"
+
   set reset_port [get_ports rst_ni]
   set reset_slack [worst_slack -path_delay max -scenes WC -from $reset_port]
   set_false_path -from $reset_port
 
+  # Paths from flip-flops
   group_path -name reg2reg -from [all_registers] -to [all_registers]
-  group_path -name in2reg -from [all_inputs] -to [all_registers]
-  group_path -name reg2out -from [all_registers] -to [all_outputs]
-  group_path -name in2out -from [all_inputs] -to [all_outputs]
+  collect_violators
+  set worst_reg2reg [collect_paths reg2reg reg2reg]
+  set worst_to_port [collect_paths to_port core_clock]
+  report_checks -path_delay max -scenes WC -path_group reg2reg \
+    -group_path_count $path_count -endpoint_path_count 1 \
+    -fields {fanout} -digits 1 > $path_report
+  report_checks -path_delay max -scenes WC -path_group core_clock \
+    -group_path_count $path_count -endpoint_path_count 1 \
+    -fields {fanout} -digits 1 >> $path_report
 
-  set violators [find_timing_paths -path_delay max -scenes WC -slack_max 0 \
-                   -group_path_count 100000 -endpoint_path_count 1]
-  set total_negative 0.0
-  foreach path_end $violators {
-    set total_negative [expr {$total_negative + [get_property $path_end slack]}]
-  }
-
-  say ""
-  say "setup WC worst slack [worst_slack -path_delay max -scenes WC] ps"
-  say "setup WC failing endpoints [llength $violators] total negative slack [format %.1f $total_negative] ps"
-  say "setup WC from rst_ni (unbuffered) $reset_slack ps"
-
-  # Worst path into each unit's flip-flops
+  # Worst path from flip-flops into each unit's flip-flops
   set unit_pins [dict create]
   foreach pin [all_registers -data_pins] {
     dict lappend unit_pins [unit_of [get_full_name $pin]] $pin
   }
-  say ""
-  say [format "%-18s %12s" unit "worst to flops"]
+  set unit_slack [dict create]
   dict for {unit pins} $unit_pins {
-    say [format "%-18s %12s" $unit [worst_slack -path_delay max -scenes WC -to $pins]]
+    dict set unit_slack $unit [worst_slack -path_delay max -scenes WC -to $pins]
   }
 
-  file delete $path_report
-  foreach group {reg2reg in2reg reg2out in2out} {
-    say ""
-    say "worst $group setup paths at WC, one per endpoint"
-    say [format "%8s  %-60s  %-60s  %s" slack start end units]
-    set worst_paths [find_timing_paths -path_delay max -scenes WC -path_group $group \
-                       -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
-    foreach path_end $worst_paths {
-      say [format "%8.1f  %-60s  %-60s  %s" \
-        [get_property $path_end slack] \
-        [get_full_name [get_property $path_end startpoint]] \
-        [get_full_name [get_property $path_end endpoint]] \
-        [path_units $path_end]]
+  # Paths from inputs, a batch at a time
+  set clock_edges [sdc_clock_edges $sdc_file]
+  set input_clocks {}
+  for {set first 0} {$first < [llength $data_inputs]} {incr first $input_batch} {
+    set input_clock input_clock_[llength $input_clocks]
+    create_clock -name $input_clock {*}$clock_edges
+    lappend input_clocks $input_clock
+  }
+  set_false_path -from [get_clocks core_clock]
+  set worst_from_port none
+  set input_path_file ${path_report}.inputs
+  set batches 0
+  puts "timing paths from [llength $data_inputs] inputs in batches of $input_batch"
+  foreach input_clock $input_clocks {
+    set first [expr {$batches * $input_batch}]
+    set batch [lrange $data_inputs $first [expr {$first + $input_batch - 1}]]
+    set_input_delay -clock $input_clock -max $input_max_delay $batch
+    set_input_delay -clock $input_clock -min $input_min_delay $batch
+    collect_violators
+    set batch_worst [collect_paths from_port core_clock]
+    if {$batch_worst ne "none" && ($worst_from_port eq "none" || $batch_worst < $worst_from_port)} {
+      set worst_from_port $batch_worst
+      report_checks -path_delay max -scenes WC -path_group core_clock \
+        -group_path_count 1 -endpoint_path_count 1 -fields {fanout} -digits 1 > $input_path_file
     }
-    report_checks -path_delay max -scenes WC -path_group $group \
-      -group_path_count $path_count -endpoint_path_count 1 \
-      -fields {fanout} -digits 1 >> $path_report
+    unset_input_delay -clock $input_clock $batch
+    incr batches
+    puts "input batch $batches of [llength $input_clocks], worst so far [slack_text $worst_from_port] ps"
+  }
+  if {[file exists $input_path_file]} {
+    set channel [open $input_path_file]
+    set input_report [read $channel]
+    close $channel
+    file delete $input_path_file
+    set channel [open $path_report a]
+    puts -nonewline $channel $input_report
+    close $channel
   }
 
-  if {[llength $violators] > 0} {
+  set total_negative 0.0
+  dict for {endpoint slack} $endpoint_slack {
+    set total_negative [expr {$total_negative + $slack}]
+  }
+  set worst_all [min_slack [min_slack $worst_reg2reg $worst_to_port] $worst_from_port]
+
+  say ""
+  say "setup WC worst slack [slack_text $worst_all] ps"
+  say "setup WC failing endpoints [dict size $endpoint_slack] total negative slack [format %.1f $total_negative] ps"
+  say "setup WC register to register [slack_text $worst_reg2reg] ps"
+  say "setup WC register to output [slack_text $worst_to_port] ps"
+  say "setup WC from input [slack_text $worst_from_port] ps ([llength $data_inputs] inputs in $batches batches)"
+  say "setup WC from rst_ni (unbuffered) $reset_slack ps"
+
+  say ""
+  say [format "%-18s %12s" unit "worst flop to flop"]
+  dict for {unit slack} $unit_slack {
+    say [format "%-18s %12s" $unit $slack]
+  }
+
+  foreach {kind title} {
+    reg2reg   "register to register"
+    to_port   "register to output"
+    from_port "from an input"
+  } {
+    say ""
+    say "worst setup paths $title at WC, one per endpoint"
+    say [format "%8s  %-60s  %-60s  %s" slack start end units]
+    set shown [dict create]
+    foreach row [lsort -real -index 0 [dict get $path_rows $kind]] {
+      lassign $row slack start end units
+      if {[dict exists $shown $end] || [dict size $shown] >= $path_count} {
+        continue
+      }
+      dict set shown $end 1
+      say [format "%8.1f  %-60s  %-60s  %s" $slack $start $end $units]
+    }
+  }
+
+  if {$worst_reg2reg eq "none" || $worst_from_port eq "none" || $worst_to_port eq "none"} {
+    fail "a path kind has no constrained path after synthesis"
+  }
+  if {[dict size $endpoint_slack] > 0} {
     fail "setup not met at WC after synthesis"
   }
 }
