@@ -182,6 +182,7 @@ module rz_async_engine
         .WIDTH(N_PORTS)
     ) u_input_arbiter (
         .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
         .stage_a_en_i(request_a_q),
         .stage_b_en_i(request_b_q),
         .request_i   (request_vector[i]),
@@ -221,6 +222,7 @@ module rz_async_engine
         .WIDTH(N_PORTS)
     ) u_output_arbiter (
         .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
         .stage_a_en_i(grant_a_q),
         .stage_b_en_i(grant_b_q),
         .request_i   (grant_vector[j]),
@@ -290,7 +292,9 @@ module rz_async_engine
           input_pointer_q[i] <= next_port(lock_output_q[i]);
         end else if (checked[i]) begin
           grant_count_q[i] <= count_next[i][CFG_W-1:0];
-          if (input_reserved_q[i]) countdown_q[i] <= countdown_next[i];
+          if (input_reserved_q[i]) begin
+            countdown_q[i] <= countdown_next[i];
+          end
         end
 
         // Round result

@@ -5,36 +5,36 @@
 module rz_regs
   import rz_pkg::*;
 #(
-  parameter  int N_PORTS    = 64,
-  localparam int PORT_W     = $clog2(N_PORTS),
-  localparam int ITERATIONS = $clog2(N_PORTS)
+    parameter  int N_PORTS    = 64,
+    localparam int PORT_W     = $clog2(N_PORTS),
+    localparam int ITERATIONS = $clog2(N_PORTS)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [APB_ADDR_W-1:0] paddr_i,
-  input  logic                  psel_i,
-  input  logic                  penable_i,
-  input  logic                  pwrite_i,
-  input  logic [31:0]           pwdata_i,
-  input  logic [3:0]            pstrb_i,
-  input  logic [2:0]            pprot_i,
-  output logic [31:0]           prdata_o,
-  output logic                  pready_o,
-  output logic                  pslverr_o,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [          31:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [          31:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
 
-  rz_cfg_if.regs                cfg,
-  rz_serve_if.monitor           serve,
-  rz_event_if.regs              events,
+    rz_cfg_if.regs      cfg,
+    rz_serve_if.monitor serve,
+    rz_event_if.regs    events,
 
-  output logic                  irq_o
+    output logic irq_o
 );
 
-  localparam int CNT_W      = 32;
+  localparam int CNT_W = 32;
   localparam int POPCOUNT_W = PORT_W + 1;
 
   localparam logic [CFG_W-1:0] GREEDY_MIN_SPAN = CFG_W'(rz_greedy_bound(N_PORTS) + 2);
-  localparam logic [CFG_W-1:0] ITER_MIN_SPAN   = CFG_W'(rz_iter_bound(ITERATIONS) + 2);
+  localparam logic [CFG_W-1:0] ITER_MIN_SPAN = CFG_W'(rz_iter_bound(ITERATIONS) + 2);
 
   // ---------------------------------------------------------------------------
   // APB decode
@@ -43,7 +43,7 @@ module rz_regs
   logic                  write_access;
   logic                  read_access;
   logic [APB_ADDR_W-1:0] addr;
-  logic [31:0]           byte_mask;
+  logic [          31:0] byte_mask;
 
   assign access       = psel_i && penable_i && rst_ni;
   assign write_access = access && pwrite_i;
@@ -56,8 +56,7 @@ module rz_regs
     end
   end
 
-  function automatic logic [31:0] merge(input logic [31:0] old_value,
-                                        input logic [31:0] new_value,
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
                                         input logic [31:0] mask);
     return (old_value & ~mask) | (new_value & mask);
   endfunction
@@ -72,7 +71,7 @@ module rz_regs
   logic [31:0] shadow_ctrl_word;
   logic [31:0] ctrl_word;
 
-  assign shadow_ctrl_word = {28'd0, shadow.weight, shadow.mode, shadow.enable};
+  assign shadow_ctrl_word = 32'({shadow.weight, shadow.mode, shadow.enable});
   assign ctrl_word        = merge(shadow_ctrl_word, pwdata_i, byte_mask);
 
   always_ff @(posedge clk_i) begin
@@ -85,7 +84,7 @@ module rz_regs
         unique case (addr)
           REG_CTRL: begin
             shadow.enable  <= ctrl_word[CTRL_ENABLE_BIT];
-            shadow.mode    <= rz_mode_e'(ctrl_word[CTRL_MODE_LSB+:2]);
+            shadow.mode    <= rz_mode_e'(ctrl_word[CTRL_MODE_LSB+:$bits(rz_mode_e)]);
             shadow.weight  <= rz_weight_e'(ctrl_word[CTRL_WEIGHT_BIT]);
             shadow_written <= 1'b1;
           end
@@ -213,8 +212,7 @@ module rz_regs
       resend         <= 1'b0;
       clear_counters <= 1'b0;
     end else begin
-      resend         <= write_access && (addr == REG_COMMAND)
-                     && pstrb_i[0] && pwdata_i[COMMAND_RESEND_BIT];
+      resend <= write_access && (addr == REG_COMMAND) && pstrb_i[0] && pwdata_i[COMMAND_RESEND_BIT];
       clear_counters <= write_access && (addr == REG_COMMAND)
                      && pstrb_i[0] && pwdata_i[COMMAND_CLEAR_COUNTERS_BIT];
     end
@@ -226,7 +224,7 @@ module rz_regs
   // Event reduction
   // ---------------------------------------------------------------------------
   // Per-input events are reduced in a registered stage so that the counter
-  // adders see short operands; counters therefore lag their events by one cycle.
+  // adders see short operands. Counters therefore lag their events by one cycle.
   function automatic logic [POPCOUNT_W-1:0] popcount(input logic [N_PORTS-1:0] bits);
     logic [POPCOUNT_W-1:0] sum;
     sum = '0;
@@ -259,13 +257,13 @@ module rz_regs
       bad_report_count <= '0;
       error_events     <= '0;
     end else begin
-      grant_count      <= popcount(grants);
-      release_count    <= popcount(events.release_lock);
-      cap_count        <= popcount(events.cap_expiry);
-      stale_count      <= popcount(events.stale_grant);
-      underflow_count  <= popcount(events.underflow);
-      overflow_count   <= popcount(events.overflow);
-      bad_report_count <= popcount(events.bad_report);
+      grant_count                     <= popcount(grants);
+      release_count                   <= popcount(events.release_lock);
+      cap_count                       <= popcount(events.cap_expiry);
+      stale_count                     <= popcount(events.stale_grant);
+      underflow_count                 <= popcount(events.underflow);
+      overflow_count                  <= popcount(events.overflow);
+      bad_report_count                <= popcount(events.bad_report);
 
       error_events                    <= '0;
       error_events[ERR_UNDERFLOW]     <= |events.underflow;
@@ -324,9 +322,10 @@ module rz_regs
   // ---------------------------------------------------------------------------
   logic [ERR_COUNT-1:0] err_status;
   logic [ERR_COUNT-1:0] err_irq_en;
+  logic                 irq_q;
   logic [ERR_COUNT-1:0] err_clear;
-  logic [PORT_W-1:0]    capture_input;
-  logic [PORT_W-1:0]    capture_output;
+  logic [   PORT_W-1:0] capture_input;
+  logic [   PORT_W-1:0] capture_output;
   logic                 capture_valid;
 
   always_comb begin
@@ -340,15 +339,19 @@ module rz_regs
     if (!rst_ni) begin
       err_status <= '0;
       err_irq_en <= '0;
-      irq_o      <= 1'b0;
+      irq_q      <= 1'b0;
     end else begin
       err_status <= (err_status & ~err_clear) | error_events;
       if (write_access && (addr == REG_ERR_IRQ_EN)) begin
         err_irq_en <= ERR_COUNT'(merge(32'(err_irq_en), pwdata_i, byte_mask));
       end
-      irq_o <= |(err_status & err_irq_en);
+      irq_q <= |(err_status & err_irq_en);
     end
   end
+
+  // Gated so that irq_o is low from the first cycle of a reset, one cycle
+  // before the synchronous reset clears irq_q
+  assign irq_o = irq_q && rst_ni;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -371,18 +374,18 @@ module rz_regs
   // ---------------------------------------------------------------------------
   localparam logic [APB_ADDR_W-1:0] COUNTER_END = REG_COUNTER_BASE + APB_ADDR_W'(4 * COUNTER_COUNT);
 
-  logic [31:0] read_data;
-  logic        read_ok;
-  logic        write_ok;
-  logic        in_counters;
+  logic [          31:0] read_data;
+  logic                  read_ok;
+  logic                  write_ok;
+  logic                  in_counters;
   logic [APB_ADDR_W-3:0] counter_index;
 
-  assign in_counters    = (addr >= REG_COUNTER_BASE) && (addr < COUNTER_END);
-  assign counter_index  = paddr_i[APB_ADDR_W-1:2] - REG_COUNTER_BASE[APB_ADDR_W-1:2];
+  assign in_counters   = (addr >= REG_COUNTER_BASE) && (addr < COUNTER_END);
+  assign counter_index = paddr_i[APB_ADDR_W-1:2] - REG_COUNTER_BASE[APB_ADDR_W-1:2];
 
   function automatic logic [31:0] cfg_word(input rz_cfg_t c, input logic [APB_ADDR_W-1:0] offset);
     unique case (offset)
-      REG_CTRL:        return {28'd0, c.weight, c.mode, c.enable};
+      REG_CTRL:        return 32'({c.weight, c.mode, c.enable});
       REG_SLOT_LEN:    return 32'(c.slot_len);
       REG_FRAME_LEN:   return 32'(c.frame_len);
       REG_GUARD_LEN:   return 32'(c.guard_len);
@@ -413,8 +416,8 @@ module rz_regs
       read_data = counter[counter_index];
     end else begin
       unique case (addr)
-        REG_ID:                read_data = ID_VALUE;
-        REG_PARAM:             read_data = {16'd0, 4'(TAG_W), 4'(ITERATIONS), 8'(N_PORTS)};
+        REG_ID:     read_data = ID_VALUE;
+        REG_PARAM:  read_data = 32'({4'(TAG_W), 4'(ITERATIONS), 8'(N_PORTS)});
         REG_COMMAND: begin
           read_data = '0;
           write_ok  = 1'b1;
@@ -428,10 +431,12 @@ module rz_regs
           write_ok  = 1'b1;
         end
         REG_UNDERFLOW_CAPTURE: begin
-          read_data = {capture_valid, 15'd0, 8'(capture_output), 8'(capture_input)};
+          read_data = {
+            capture_valid, 15'd0, PORT_FIELD_W'(capture_output), PORT_FIELD_W'(capture_input)
+          };
         end
-        REG_STATUS:            read_data = {31'd0, shadow != active};
-        default:               read_ok = 1'b0;
+        REG_STATUS: read_data = {31'd0, shadow != active};
+        default:    read_ok = 1'b0;
       endcase
     end
   end

@@ -7,6 +7,7 @@ module rz_rr_arbiter #(
     localparam int INDEX_W = $clog2(WIDTH)
 ) (
     input  logic               clk_i,
+    input  logic               rst_ni,
     input  logic               stage_a_en_i,
     input  logic               stage_b_en_i,
     input  logic [  WIDTH-1:0] request_i,
@@ -27,6 +28,7 @@ module rz_rr_arbiter #(
 
   // Search order: urgent from start, urgent wrapped, any from start, any wrapped
   localparam int CLASSES = 4;
+  localparam int CLASS_W = $clog2(CLASSES);
   localparam int CLASS_URGENT = 0;
   localparam int CLASS_URGENT_W = 1;
   localparam int CLASS_ANY = 2;
@@ -40,7 +42,9 @@ module rz_rr_arbiter #(
     logic [MEMBER_W-1:0] index;
     index = '0;
     for (int b = GROUP_W - 1; b >= 0; b--) begin
-      if (bits[b]) index = MEMBER_W'(unsigned'(b));
+      if (bits[b]) begin
+        index = MEMBER_W'(unsigned'(b));
+      end
     end
     return index;
   endfunction
@@ -49,7 +53,9 @@ module rz_rr_arbiter #(
     logic [SELECT_W-1:0] index;
     index = '0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (bits[g]) index = SELECT_W'(unsigned'(g));
+      if (bits[g]) begin
+        index = SELECT_W'(unsigned'(g));
+      end
     end
     return index;
   endfunction
@@ -93,7 +99,7 @@ module rz_rr_arbiter #(
   // Stage B: class, group and member select
   // ---------------------------------------------------------------------------
   logic [ CLASSES-1:0] class_any;
-  logic [         1:0] class_pick;
+  logic [ CLASS_W-1:0] class_pick;
   logic [SELECT_W-1:0] group_pick;
   logic                valid_d;
   logic [ INDEX_W-1:0] index_d;
@@ -104,9 +110,11 @@ module rz_rr_arbiter #(
       class_any[c] = |group_any_q[c];
     end
 
-    class_pick = 2'(CLASS_ANY_W);
+    class_pick = CLASS_W'(CLASS_ANY_W);
     for (int c = CLASSES - 1; c >= 0; c--) begin
-      if (class_any[c]) class_pick = 2'(unsigned'(c));
+      if (class_any[c]) begin
+        class_pick = CLASS_W'(unsigned'(c));
+      end
     end
 
     group_pick = first_group(group_any_q[class_pick]);
@@ -116,8 +124,15 @@ module rz_rr_arbiter #(
   end
 
   always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else if (stage_b_en_i) begin
+      valid_o <= valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (stage_b_en_i) begin
-      valid_o  <= valid_d;
       index_o  <= index_d;
       urgent_o <= urgent_d;
     end
