@@ -17,7 +17,8 @@ finding, and the specification carries the result.
 The findings of both reviews are listed in the following table with the test
 or run that covers each. Severity is high where the case loses cells, starves
 a queue or stops the switch, and medium where it breaks a budget or wastes
-fabric time.
+fabric time. Rows D1 to D4 come from a later reading of the RTL and from the
+register proofs, and were reviewed the same way.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +178,7 @@ fabric time.
      - Urgent VOQs compare by the service stamp, the slot of the last grant or
        of becoming nonempty, so each rival wins at most once ahead of a
        waiting VOQ.
-     - Wait bound of the interface specification, section 14; per-cell wait check of every top test
+     - Top tests urgent_rivals and urgent_rivals_iter (rival backlogs sized so that head-age order would break the bound threefold); per-cell wait check of every top test
    * - S6
      - Age weight. The snapshot slot's serve of a VOQ with 4,000-slot-old
        cells restamped it to the current slot, so it lost to a 10-slot-old
@@ -186,3 +187,38 @@ fabric time.
      - A serve keeps the head stamp until the head report arrives. Urgency
        uses the service stamp, and HS_SAT is set from the reported stamp.
      - Unit test voq_corner_cases (serve keeps the head stamp); top test greedy_age
+   * - D1
+     - Greedy, N 64, SLOT_LEN 16, K 18, m 17. CTRL.WEIGHT changes at a
+       boundary, so every nonempty key changes at once and each input has up
+       to 64 dirty entries. The snapshot one slot later held reports for about
+       50 cycles, over the next serve cycle, and added as much to the matching
+       latency.
+     - High
+     - A greedy snapshot slot is skipped when the active weight changed since
+       the previous snapshot slot of a frame mode (interface specification,
+       section 7.4).
+     - Model cases for the skip; top tests greedy_age, greedy_equal_weights and mode_switch cross a weight change
+   * - D2
+     - A reset of one cycle. The VOQ rows raised a change notice for every
+       VOQ that was nonempty before the reset, the sorter backlog filled, and
+       tready stayed low for 13 cycles after the reset, where every port must
+       accept a transfer in the first cycle.
+     - Medium
+     - A reset raises no change notice, since the sorter is reset with the
+       rows.
+     - Top test reset_first_access; gate-level reset check of one cycle
+   * - D3
+     - A shadow write completes in the boundary cycle that clears ENABLE. No
+       boundary follows while disabled, so the rule that such a write waits
+       for the next boundary left it pending.
+     - Low
+     - The active ENABLE in the cycle after a write decides whether it is
+       checked at once (interface specification, section 11.2).
+     - Register proof registers.apply; model case
+   * - D4
+     - An illegal write while disabled. ERR_STATUS.CFG was set three cycles
+       after the failing check, one cycle later than section 11.4 allows.
+     - Low
+     - The configuration error enters the error status without the extra
+       register stage.
+     - Register proof registers.error_timing

@@ -387,6 +387,8 @@ module rz_tb_checks
                   record.queue_position, record.grant_cycle, record.grant_slot);
       end
       shared.cells_written++;
+      if (record.input_port == shared.watch_input && record.output_port == shared.watch_output)
+        shared.watched_cells.push_back(record);
       wait_slots = (record.grant_abs >= 0) ? record.grant_abs - record.arrival_abs :
           abs_slot - record.arrival_abs;
       if (shared.bound_on && record.arrival_abs >= shared.bound_from_abs) begin

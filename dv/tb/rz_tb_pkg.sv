@@ -471,6 +471,11 @@ package rz_tb_pkg;
     longint                 delay_ungranted                               = 0;
     longint                 cells_written                                 = 0;
 
+    // Finished cells of one VOQ, kept for the test
+    int                     watch_input                                   = -1;
+    int                     watch_output                                  = -1;
+    cell_record_t           watched_cells        [        $];
+
     // Fabric controls
     bit                     force_ready_low                               = 0;
     int                     ready_stall_percent                           = 0;

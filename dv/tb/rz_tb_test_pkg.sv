@@ -155,6 +155,11 @@ package rz_tb_test_pkg;
     // -------------------------------------------------------------------------
     task reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
       apb_write(addr, data, strb);
+      note_write(addr, data, strb);
+    endtask
+
+    // Expectations that follow a completed register write
+    function void note_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
       if (addr == REG_ERR_STATUS) shared.clear_expected_status(apply_strobes(32'd0, data, strb));
       if (addr == REG_ERR_IRQ_EN) irq_enable = apply_strobes(irq_enable, data, strb);
       if (addr == REG_COMMAND && strb[0] && data[1]) begin
@@ -164,7 +169,7 @@ package rz_tb_test_pkg;
         shared.grants_seen = 0;
         shared.frames_seen = 0;
       end
-    endtask
+    endfunction
 
     task reg_read(logic [11:0] addr, output logic [31:0] data);
       apb_read(addr, data);
@@ -948,8 +953,11 @@ package rz_tb_test_pkg;
     endtask
 
     task check_reset_values();
-      cfg_t reset_cfg;
-      reset_cfg = cfg_reset_value();
+      check_values_after_reset(cfg_reset_value());
+    endtask
+
+    // Register values after a reset, with the shadow and active sets given
+    task check_values_after_reset(cfg_t reset_cfg);
       reg_expect(REG_PARAM, {16'd0, 4'(CMD_TAG_W), 4'($clog2(n_ports)), 8'(n_ports)}, "PARAM");
       reg_expect(REG_COMMAND, 32'd0, "COMMAND");
       for (logic [11:0] addr = REG_CTRL; addr <= REG_LFSR_SEED; addr += 12'd4) begin
@@ -1329,6 +1337,224 @@ package rz_tb_test_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Reset probes
+    // -------------------------------------------------------------------------
+    // Queues an APB request without waiting, so that its access phase falls
+    // in the next cycle when the requester is idle
+    function longint post_apb(bit write, logic [11:0] addr, logic [31:0] data);
+      apb_request_t request;
+      request.write = write;
+      request.addr  = addr;
+      request.data  = data;
+      request.strb  = 4'hF;
+      shared.apb_queue.push_back(request);
+      shared.apb_issued++;
+      return shared.apb_issued;
+    endfunction
+
+    // Outputs of the cycle in progress while rst_ni is low
+    function void check_outputs_in_reset(string what);
+      for (int i = 0; i < n_ports; i++) begin
+        if (vif.tready[i] !== 1'b0)
+          $fatal(1, "%s: s_rep_tready_o(%0d) high in cycle %0d of reset", what, i, now());
+      end
+      if (vif.cmd_valid !== 1'b0)
+        $fatal(1, "%s: fab_cmd_valid_o high in cycle %0d of reset", what, now());
+      if (vif.any_grant !== 1'b0)
+        $fatal(1, "%s: grant_valid_o high in cycle %0d of reset", what, now());
+      if (vif.slot_start !== 1'b0 || vif.frame_start !== 1'b0)
+        $fatal(1, "%s: slot or frame start in cycle %0d of reset", what, now());
+      if (vif.irq !== 1'b0) $fatal(1, "%s: irq_o high in cycle %0d of reset", what, now());
+    endfunction
+
+    // Reset of the given length from the next cycle on. Writes fall in the
+    // first and in the last reset cycle, a read in between when the reset is
+    // long enough, and acknowledgments in the last reset cycle and the two
+    // cycles after it. In the first cycle after rst_ni is sampled high, an
+    // APB access completes and every presented report is transferred.
+    task reset_probe(int cycles, bit write_after, string what, output cfg_t expected);
+      longint                 first_reset;
+      longint                 run_at;
+      longint                 read_ticket;
+      longint                 after_ticket;
+      logic   [MAX_PORTS-1:0] refused;
+      int                     late;
+      expected = cfg_reset_value();
+      read_ticket = -1;
+      void'(post_apb(1'b1, REG_ERR_IRQ_EN, 32'h0000_0155));
+      next_cycle();
+      first_reset = now();
+      run_at = first_reset + cycles;
+      vif.rst_n <= 1'b0;
+      shared.force_ready_low = 0;
+      if (cycles >= 2) shared.stray_ack_cycles.push_back(run_at - 1);
+      shared.stray_ack_cycles.push_back(run_at);
+      shared.stray_ack_cycles.push_back(run_at + 1);
+      #1;
+      check_outputs_in_reset(what);
+
+      // Rest of the reset
+      while (now() < run_at) begin
+        if (now() == first_reset + 1 && cycles >= 5) read_ticket = post_apb(1'b0, REG_ID, 32'd0);
+        if (now() == run_at - 2 && cycles >= 3) void'(post_apb(1'b1, REG_SLOT_LEN, 32'd40));
+        next_cycle();
+        if (read_ticket >= 0 && shared.apb_completed == read_ticket) begin
+          if (shared.apb_rdata !== 32'd0)
+            $fatal(1, "%s: prdata_o 0x%08h in reset", what, shared.apb_rdata);
+          read_ticket = -1;
+        end
+        if (now() < run_at) check_outputs_in_reset(what);
+      end
+
+      // Run
+      vif.rst_n <= 1'b1;
+      shared.clear_expected_counters();
+      shared.clear_expected_status('1);
+      irq_enable = '0;
+      if (write_after) begin
+        after_ticket = post_apb(1'b1, REG_THRESHOLD, 32'h0000_002A);
+        expected.threshold = 16'h002A;
+      end else begin
+        after_ticket = post_apb(1'b0, REG_ID, 32'd0);
+      end
+      next_cycle();
+      refused = '0;
+      for (int i = 0; i < n_ports; i++)
+        refused[i] = vif.tvalid[i] === 1'b1 && vif.tready[i] !== 1'b1;
+      if ((vif.tvalid & ((MAX_PORTS'(1) << n_ports) - 1)) == '0)
+        $fatal(1, "%s: no report presented in the first cycle after reset", what);
+
+      // Cycles until every refused input is ready, for the failure report
+      if (refused != '0) begin
+        late = 0;
+        while ((refused & ~vif.tready) != '0 && late < 64) begin
+          next_cycle();
+          late++;
+        end
+        $fatal(1, "%s: inputs 0x%0h refused reports after a %0d-cycle reset, ready %0d cycles late",
+               what, refused, cycles, late);
+      end
+      while (shared.apb_completed < after_ticket) next_cycle();
+      if (shared.apb_complete_cycle != run_at + 1)
+        $fatal(
+            1,
+            "%s: APB access completed in cycle %0d, first cycle after reset is %0d",
+            what,
+            shared.apb_complete_cycle,
+            run_at + 1
+        );
+      if (!write_after && shared.apb_rdata !== ID_VALUE)
+        $fatal(1, "%s: ID read 0x%08h in the first cycle after reset", what, shared.apb_rdata);
+      result({what, "_run_cycle"}, $sformatf("%0d", run_at));
+    endtask
+
+    // Each reset alone, in mid-traffic: one while a fabric command waits for
+    // ready, one in mid-slot and one cycle long in the grant cycle of a frame
+    // boundary slot
+    task test_reset_first_access();
+      cfg_t   cfg;
+      cfg_t   expected;
+      longint limit;
+      int     lengths  [3] = '{6, 3, 1};
+      for (int k = 0; k < 3; k++) begin
+        if (k == 0) bring_up();
+        cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+        program_config(cfg);
+        fabric_in_time(2);
+        set_traffic(0.6, PATTERN_UNIFORM, 10);
+        enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+        wait_frames(2);
+        case (k)
+          0: begin
+            wait_frame();
+            shared.force_ready_low = 1;
+            limit = now() + 2 * frame_cycles();
+            while (vif.cmd_valid !== 1'b1) begin
+              next_cycle();
+              if (now() > limit) $fatal(1, "no fabric command to hold across the reset");
+            end
+            wait_cycles(3);
+          end
+          1: begin
+            wait_slots(rng.range(3, 20));
+            wait_cycles(rng.range(2, 12));
+          end
+          default: wait_frame();
+        endcase
+        reset_probe(lengths[k], k != 1, $sformatf("reset_%0d", k), expected);
+        check_values_after_reset(expected);
+        wait_start_up();
+        reg_write(REG_ERR_IRQ_EN, 32'h3FF);
+        audit_counters($sformatf("after reset %0d", k));
+      end
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Frame-mode wait bound
+    // -------------------------------------------------------------------------
+    // VOQs (1,0) and (2,0) hold backlogs whose cells are older than the one
+    // cell of (0,0), and all three are urgent when the scheduler starts. Urgent
+    // keys compare service stamps, and a served rival takes a new one, so each
+    // rival can win output 0 once before (0,0) is matched. Ordering urgent VOQs
+    // by head stamp would let the rivals win until both backlogs drain. Together
+    // they hold three times the bound in cells, and output 0 takes at most one
+    // cell per slot, so that ordering would break the bound threefold. The
+    // cells arrive while the scheduler is disabled, so the measured wait also
+    // counts the slots before it starts.
+    task test_urgent_rivals(int mode);
+      cfg_t         cfg;
+      cell_record_t record;
+      longint       bound;
+      longint       arrival_latest;
+      longint       waited;
+      int           backlog;
+      int           flag_slots;
+      bring_up();
+      cfg = small_config(mode, WEIGHT_AGE);
+      program_config(cfg);
+      fabric_in_time(0);
+      bound   = wait_bound(cfg, n_ports, 0);
+      backlog = ceil_div(3 * bound, 2);
+      if (backlog > OCC_MAX) $fatal(1, "backlog of %0d cells exceeds the occupancy range", backlog);
+
+      // Stamps from oldest: (2,0), (1,0), (0,0)
+      preload(2, 0, backlog);
+      wait_reports_sent();
+      wait_slots(2);
+      preload(1, 0, backlog);
+      wait_reports_sent();
+      wait_slots(2);
+      shared.watch_input = 0;
+      shared.watch_output = 0;
+      shared.bound_from_abs = shared.abs_slot;
+      shared.bound_on = 1;
+      preload(0, 0, 1);
+      wait_reports_sent();
+      arrival_latest = shared.abs_slot;
+
+      // Every URGENT flag is set before the first snapshot
+      flag_slots = int'(cfg.age_limit) + ceil_div(d_flag(n_ports), int'(cfg.slot_len)) + 1;
+      wait_slots(flag_slots);
+      enable_scheduler(mode, WEIGHT_AGE);
+
+      while (shared.watched_cells.size() == 0) begin
+        wait_slots(1);
+        if (shared.abs_slot > arrival_latest + bound + 1)
+          $fatal(1, "VOQ (0,0) not granted within the bound of %0d slots", bound);
+      end
+      record = shared.watched_cells[0];
+      waited = record.grant_abs - record.arrival_abs;
+      result("rival_backlog_cells", $sformatf("%0d", backlog));
+      result("wait_bound_slots", $sformatf("%0d", bound));
+      result("voq_0_0_wait_slots", $sformatf("%0d", waited));
+      if (waited > bound) $fatal(1, "VOQ (0,0) waited %0d slots, bound %0d", waited, bound);
+      if (shared.held_per_output[1][0] == 0 || shared.held_per_output[2][0] == 0)
+        $fatal(1, "a rival backlog drained before VOQ (0,0) was granted");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
     // Targets at N = 64
     // -------------------------------------------------------------------------
     task saturate(int cells_min, int cells_max);
@@ -1425,6 +1651,10 @@ package rz_tb_test_pkg;
       result("test", test_name);
       result("seed", seed_name);
       result("n_ports", $sformatf("%0d", n_ports));
+      run_test();
+    endtask
+
+    virtual task run_test();
       case (test_name)
         "greedy_basic":             test_frame_basic(MODE_GREEDY, WEIGHT_LENGTH);
         "greedy_age":               test_frame_basic(MODE_GREEDY, WEIGHT_AGE);
@@ -1450,6 +1680,9 @@ package rz_tb_test_pkg;
         "target_greedy_throughput": test_target_throughput(MODE_GREEDY);
         "target_iter_throughput":   test_target_throughput(MODE_ITERATIVE);
         "target_async_rematch":     test_target_async_rematch();
+        "urgent_rivals":            test_urgent_rivals(MODE_GREEDY);
+        "urgent_rivals_iter":       test_urgent_rivals(MODE_ITERATIVE);
+        "reset_first_access":       test_reset_first_access();
         default:                    $fatal(1, "unknown test %s", test_name);
       endcase
     endtask

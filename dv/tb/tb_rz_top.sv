@@ -6,6 +6,7 @@ module tb_rz_top;
 
   import rz_tb_pkg::*;
   import rz_tb_test_pkg::*;
+  import rz_tb_reg_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -26,12 +27,6 @@ module tb_rz_top;
   rz_tb_if tb_if (.clk_i(clk));
 
   initial tb_if.rst_n = 1'b0;
-  assign rst_n = tb_if.rst_n;
-  assign tb_if.slot_start = slot_start;
-  assign tb_if.frame_start = frame_start;
-  assign tb_if.irq = irq;
-  assign tb_if.any_tvalid = |s_rep_tvalid;
-  assign tb_if.cmd_valid = fab_cmd_valid;
 
   // ---------------------------------------------------------------------------
   // Ports of the block
@@ -76,6 +71,17 @@ module tb_rz_top;
   int                                  held                [N_PORTS][N_PORTS];
   int                                  explainable         [N_PORTS][N_PORTS];
   cfg_t                                active_cfg;
+
+  // Views for the test sequences
+  assign rst_n = tb_if.rst_n;
+  assign tb_if.slot_start = slot_start;
+  assign tb_if.frame_start = frame_start;
+  assign tb_if.irq = irq;
+  assign tb_if.any_tvalid = |s_rep_tvalid;
+  assign tb_if.cmd_valid = fab_cmd_valid;
+  assign tb_if.tvalid = MAX_PORTS'(s_rep_tvalid);
+  assign tb_if.tready = MAX_PORTS'(s_rep_tready);
+  assign tb_if.any_grant = |grant_valid;
 
   // ---------------------------------------------------------------------------
   // Block under test
@@ -262,7 +268,7 @@ module tb_rz_top;
     longint          watchdog_cycles;
     longint unsigned seed_value;
     rz_tb_env        shared;
-    rz_tb_test       test;
+    rz_tb_reg_test   test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");
