@@ -169,10 +169,12 @@ module rz_regs
   // ---------------------------------------------------------------------------
   logic apply_check;
   logic apply_now;
+  logic cfg_raise;
   logic cfg_error;
   logic error_reported;
 
   assign apply_check = cfg.frame_start || (shadow_written && !active.enable);
+  assign cfg_raise   = apply_check && !shadow_legal && (!error_reported || shadow_written);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -190,7 +192,7 @@ module rz_regs
         if (shadow_legal) begin
           active    <= shadow;
           apply_now <= 1'b1;
-        end else if (!error_reported || shadow_written) begin
+        end else if (cfg_raise) begin
           cfg_error      <= 1'b1;
           error_reported <= 1'b1;
         end
@@ -275,7 +277,9 @@ module rz_regs
       error_events[ERR_ACK_TIMEOUT]   <= events.ack_timeout;
       error_events[ERR_BAD_ACK]       <= events.bad_ack;
       error_events[ERR_SKIPPED_ACK]   <= events.skipped_acks != '0;
-      error_events[ERR_CFG]           <= cfg_error;
+      // Taken at the check itself, so that ERR_STATUS.CFG is set two cycles
+      // after the check like every other error
+      error_events[ERR_CFG]           <= cfg_raise;
     end
   end
 

@@ -30,12 +30,13 @@ RUNS := greedy_maximal.main \
         reach.voq \
         registers.apply \
         registers.status \
+        registers.error_timing \
         reach.sorter \
         reach.regs
 
 # Runs that fail on a known issue of the design. They are run and reported,
 # and only a run that cannot finish fails the target.
-KNOWN := registers.error_timing
+KNOWN :=
 
 # -----------------------------------------------------------------------------
 # Top level

@@ -175,7 +175,7 @@ module rz_regs_checker
     event_bits[ERR_ACK_TIMEOUT]   = ack_timeout_i;
     event_bits[ERR_BAD_ACK]       = bad_ack_i;
     event_bits[ERR_SKIPPED_ACK]   = skipped_acks_i != '0;
-    event_bits[ERR_CFG]           = cfg_error_i;
+    event_bits[ERR_CFG]           = raise;
 
     clear_bits                    = '0;
     if (write_done && word == WORD_ERR_STATUS) begin

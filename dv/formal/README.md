@@ -8,8 +8,6 @@ interfaces, in a harness (rz_<unit>_formal.sv). The harness drives every unit
 input freely except where a neighbouring unit gives a guarantee in the
 Interface Specification, and each such assumption sits in a comment with its
 section. Every proof is a full proof by k-induction with the smtbmc engine.
-A bounded search from reset is used only for the known issue of section 5,
-where it finds the counterexample.
 
 A harness also asserts induction helpers. These are invariants of the unit
 that make the induction close at a short depth, such as the slot position of
@@ -54,14 +52,15 @@ induction length in cycles.
 | progress.sby | seq | rz_reconfig_seq | A port whose command was acknowledged in time, and which did not change again, leaves the busy state at the boundary max(1, L - 1) boundaries after the acceptance | 4 | bitwuzla |
 | sorter_order.sby | | rz_weight_sorter | In every cycle each list names every output exactly once and is in key order, greatest first and equal keys by the lower output index. The first frozen list carries the keys of the cycle before, and frozen lists stay fixed, with rank their inverse, until the release | 2 | bitwuzla |
 | registers.sby | apply | rz_regs | The active set changes only when a legal shadow set is applied, from the cycle after a frame boundary or two cycles after a shadow write whose next cycle has the active ENABLE at 0, as after a write in the boundary cycle that clears ENABLE. The CFG error is raised at the first failing check after each shadow write and at no other check | 2 | bitwuzla |
+| registers.sby | error_timing | rz_regs | A failing legality check sets ERR_STATUS.CFG two cycles later (section 11.4), proved with the apply properties as helpers | 2 | bitwuzla |
 | registers.sby | status | rz_regs | Each error event of the event interface sets its ERR_STATUS bit two cycles later, and the CFG bit follows the unit's own error stage. A write to ERR_STATUS clears exactly the bits written with 1 in enabled byte lanes, unless an error sets the bit in that cycle | 2 | bitwuzla |
 
 The sorter and register properties are also written as concurrent assertions
 in rz_weight_sorter_order_checker and rz_regs_checker, which are bound into
 every simulation. The stability of frozen lists and the rank inverse are the
 existing assertions a_lists_stable, a_frozen_until_release and a_rank_inverse
-of rz_weight_sorter_checker. The known issue of section 5 has no simulation
-assertion, so that the tests that meet it keep passing.
+of rz_weight_sorter_checker. The CFG timing of the error_timing task has no
+simulation assertion of its own, and a_error_events checks the same stage.
 
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
@@ -116,17 +115,14 @@ moves while stale keys wait in the list is not covered. The register harness
 does not prove the counters, the read data, pslverr_o, irq_o or the underflow
 capture. The D_FLAG deadline of section 5.4 has no proof.
 
-The following known issue is found by a bounded search of 8 cycles from
-reset in registers.sby, and the run reports FAIL.
-
-| Task | Property | Counterexample |
-|---|---|---|
-| error_timing | a_cfg_status_set | A shadow write that leaves an illegal set completes while disabled and fails its check in the next cycle. ERR_STATUS.CFG is set only three cycles after the check, where section 11.4 gives two at the latest |
+A bounded search of 8 cycles in error_timing once found ERR_STATUS.CFG set
+three cycles after its check. The configuration error now enters the error
+stage at the check, and the task is a full proof. The KNOWN list of the
+Makefile is empty.
 
 ## 6 Results
 
-Every proof run passes, and the known-issue run reports FAIL with the
-counterexample of section 5. With two jobs on a shared eight-core machine the
+Every proof run passes. Before error_timing became a proof, with two jobs on a shared eight-core machine the
 whole set took 278 s of wall time (make formal with JOBS=2). The longest runs
 were greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s.
 The set has not been timed with four jobs since the sorter and register runs
