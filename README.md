@@ -47,8 +47,8 @@ ASAP7. The ports, registers, timing rules and wait bounds are specified in
 | Folder | Contents |
 |---|---|
 | rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert) |
-| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants (dv/mutants), test lists and hand-written traces (dv/tests/cases) |
-| doc/ | Interface specification, design review |
+| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test lists and hand-written traces (dv/tests/cases) |
+| doc/ | Interface specification, design review, test plan |
 | sw/ | C register header |
 | syn/ | OpenROAD flow configuration, constraints and reports |
 
@@ -63,12 +63,14 @@ with read_slang, SymbiYosys) must be on PATH, and a missing one fails the run.
 | make lint | Verilator -Wall and slang on the large, small and formal builds, with and without checkers |
 | make elab | Yosys elaboration of the small and formal builds: no latch, combinational loop, undriven or multiply driven net |
 | make test | Header check, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
+| make coverage | Line and branch coverage of the instrumented test builds (below N = 64) and the test plan's cover points, with listed exclusions |
 | make formal | SymbiYosys proofs at N = 4 |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) |
-| make ci | lint, elab, test, formal and mutants |
+| make ci | lint, elab, test, coverage, formal and mutants |
 | make test-long | Large-build unit runs kept out of CI for their build time |
-| make synth | OpenROAD flow synthesis and timing of the large build |
-| make pnr | Layout at reduced size |
+| make synth | OpenROAD flow synthesis and timing of the large build (make synth-units: unit by unit) |
+| make pnr | Layout of the whole design at N = 4, at both corners |
+| make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
 
 ## Measured results
 
@@ -88,40 +90,45 @@ are the worst seen in those runs, not proofs.
 | Asynchronous release-to-lock time, N = 16, heavy load | make test (top async_heavy) | Minimum 5, median 5, mean 8.8, 90th percentile 17, maximum 44 slots |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1910 slots; the polling formula of Section III.B gives 2395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
-| Formal properties at N = 4 | make formal | All six property groups proved by k-induction (depths 3 to 19 cycles) |
-| Mutants | make mutants | 18 of the first 19 rows killed, one waived as equivalent; the 11 later rows run in CI |
-| Small build synthesis, N = 16 | make synth SYN_N_PORTS=16 | 569,240 cells, 38,865 flip-flops, worst setup slack +337 ps at the slow corner after synthesis (no placement) |
+| Formal properties at N = 4 | make formal | Every run proved by k-induction (depths 2 to 19 cycles), including the sorter's list order and the register apply, status and error timing |
+| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (296 of 296 Verilator points) and branches 100 % (313 of 313) after 22 listed exclusions, 93.4 % and 99.7 % before them; 37 of 37 cover points hit. N = 64 builds are not instrumented |
+| Mutants | make mutants | 29 of 30 rows killed, one waived as equivalent |
+| Small build synthesis, N = 16 | make synth SYN_N_PORTS=16 | 569,240 cells, 38,865 flip-flops, worst setup slack +337 ps at the slow corner after synthesis (no placement), on an earlier revision of the RTL |
+| Large build synthesis, N = 64, unit by unit, worst setup slack at the slow corner after synthesis (target 0 ps at 2.35 ns) | make synth-units | See the table below |
+| Layout, N = 4, whole design (48,717 cells, 4,323 flip-flops) | make pnr | 48,661 nets, all routed, 0 router DRC violations. Setup and hold slack +103.7 ps and +80.5 ps at the slow corner, +509.6 ps and +44.0 ps at the fast corner. Run on the RTL before the last changes to the VOQ row reset, the snapshot skip and the register error stage |
+| Gate level, N = 4 netlist of the current RTL | make gate | Every control output known from the first cycle after a reset of 1 or 8 cycles from unknown state, with idle data at 0 or unknown; greedy_basic passes the model's trace check |
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
 
-- Top tests async_heavy and reset_mid_traffic (both seeds): the simulations
-  pass their own checks, but the reference model's trace check ends undecided.
-  About 200 urgent flags fall due inside one D_FLAG window (interface
-  specification, section 5.4), and the model's set of candidate states passes
-  its limit of 256. A planned fix logs the cycle in which each flag is set and
-  checks it against the window.
-- Top test illegal_cfg: the reference model raises a configuration error at
-  every failing check, where the interface specification (section 11.3) raises
-  it once after each shadow write, as the design and the testbench do. The
-  model is to be corrected.
-- Coverage (90 % of lines and branches and the test plan's cover points) is not
-  built yet and is not part of CI.
-- CI takes well over the ten-minute aim, mostly for the N = 64 top testbench
-  build (about 11 minutes) and its target runs.
+- CI takes well over the half-hour aim, mostly for the N = 64 top testbench
+  build (about 15 minutes on a loaded machine) and its target runs.
 - Elaboration of the large build needs over 14 GB and 20 minutes, so CI
   elaborates the small and formal builds, which hold every unit. The large
   elaboration has not been completed.
 - Large-build synthesis and timing (make synth), layout (make pnr) and the
   gate-level test from unknown values have no reported result yet.
-- Review case S5 (rival VOQs with large backlogs ahead of a one-cell VOQ) has
-  no directed test. The fix is in the design and the bound.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The D_FLAG deadline of the sweep is argued in the VOQ row and checked by
-  unit tests, not proved.
-- The weight sorter and the register unit have no formal harness, and the
-  formal harnesses refer to unit internals by name.
+  unit tests, not proved. The argument does not count the pause of the sweep
+  while the sorter reinserts every entry after a weight change, which could
+  push a flag past the deadline. This is reasoned, not run.
+- After a switch from asynchronous to a frame mode, the reference model treats
+  flags that it assumed only inside pointer alternatives as undecided at frame
+  snapshots, which is permissive for at most one flag window.
+- The formal harnesses refer to unit internals by name. The register proofs
+  leave out the counters, read data, pslverr_o, irq_o and the underflow
+  capture, and no concurrent assertion covers the APB response.
+- Coverage counts Verilator's points, one per block of code, so about 3,400
+  lines of RTL give 296 line points. Expression and toggle coverage are not
+  measured, and code that exists only at N = 64 has no points.
+- The reference model's asynchronous flag search has not been timed on a long
+  N = 64 run beyond target_async_rematch.
+- The interface specification does not give the outcome of two underflows in
+  one cycle for UNDERFLOW_CAPTURE (the design keeps the lowest input), or of a
+  counter event in the cycle of CLEAR_COUNTERS (the clear wins).
+- The configuration interface carries an apply strobe that no unit reads.
 - The model does not check that no report is accepted during a snapshot hold.
