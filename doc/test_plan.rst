@@ -210,8 +210,8 @@ and toggle coverage are not measured.
 ======================  ==================  ==================  ===============
 Measure                 Points              Before exclusions   Target
 ======================  ==================  ==================  ===============
-Line                    296 of 296, 100 %   296 of 317, 93.4 %  90 %
-Branch                  313 of 313, 100 %   313 of 314, 99.7 %  90 %
+Line                    298 of 298, 100 %   298 of 319, 93.4 %  90 %
+Branch                  315 of 315, 100 %   315 of 316, 99.7 %  90 %
 Cover points            37 of 37 hit        37 of 37 hit        Every one
 ======================  ==================  ==================  ===============
 

@@ -91,12 +91,30 @@ are the worst seen in those runs, not proofs.
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1910 slots; the polling formula of Section III.B gives 2395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
 | Formal properties at N = 4 | make formal | Every run proved by k-induction (depths 2 to 19 cycles), including the sorter's list order and the register apply, status and error timing |
-| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (296 of 296 Verilator points) and branches 100 % (313 of 313) after 22 listed exclusions, 93.4 % and 99.7 % before them; 37 of 37 cover points hit. N = 64 builds are not instrumented |
+| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (298 of 298 Verilator points) and branches 100 % (315 of 315) after 22 listed exclusions, 93.4 % (298 of 319) and 99.7 % (315 of 316) before them; 37 of 37 cover points hit. N = 64 builds are not instrumented |
 | Mutants | make mutants | 29 of 30 rows killed, one waived as equivalent |
 | Small build synthesis, N = 16 | make synth SYN_N_PORTS=16 | 569,240 cells, 38,865 flip-flops, worst setup slack +337 ps at the slow corner after synthesis (no placement), on an earlier revision of the RTL |
 | Large build synthesis, N = 64, unit by unit, worst setup slack at the slow corner after synthesis (target 0 ps at 2.35 ns) | make synth-units | See the table below |
 | Layout, N = 4, whole design (48,717 cells, 4,323 flip-flops) | make pnr | 48,661 nets, all routed, 0 router DRC violations. Setup and hold slack +103.7 ps and +80.5 ps at the slow corner, +509.6 ps and +44.0 ps at the fast corner. Run on the RTL before the last changes to the VOQ row reset, the snapshot skip and the register error stage |
 | Gate level, N = 4 netlist of the current RTL | make gate | Every control output known from the first cycle after a reset of 1 or 8 cycles from unknown state, with idle data at 0 or unknown; greedy_basic passes the model's trace check |
+
+The large build does not fit in this machine's memory for whole-design
+synthesis, so make synth-units synthesizes each unit on its own from the same
+configuration and SDC. The following table gives the unit results at N = 64
+at the slow corner after synthesis, in picoseconds of setup slack. Paths that
+cross a unit boundary are timed on each side against the SDC's port budget of
+705 ps, and every input port is timed. The rz_regs, rz_voq_row and
+rz_async_engine figures come from the RTL before the last small changes to
+those units (the change notice at reset, the irq gating, the error stage and
+the arbiter valid reset).
+
+| Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
+|---|---|---|---|---|---|
+| rz_regs | 10,709 | 1,003 | +1079.2 | +862.8 | +463.3 |
+| rz_voq_row (one of the 64 rows of rz_voq_state) | 38,499 | 3,543 | +996.3 | +1228.1 | +312.8 |
+| rz_reconfig_seq | 68,118 | 5,175 | +1024.8 | +1364.2 | +454.6 |
+| rz_greedy_matcher | 415,481 | 10,333 | +1208.8 | +1545.7 | +685.6 |
+| rz_async_engine | 325,963 | 31,688 | +1400.9 | +1545.6 | +844.2 |
 
 ## Known issues
 
@@ -108,8 +126,14 @@ lists run in CI and are reported, and their failure does not fail the run.
 - Elaboration of the large build needs over 14 GB and 20 minutes, so CI
   elaborates the small and formal builds, which hold every unit. The large
   elaboration has not been completed.
-- Large-build synthesis and timing (make synth), layout (make pnr) and the
-  gate-level test from unknown values have no reported result yet.
+- Large-build synthesis: rz_weight_sorter and rz_iter_matcher have no N = 64
+  result. Their unit runs need about 10 GB and 8 GB and were stopped for lack
+  of memory while other runs shared the machine. The whole rz_top at N = 64 is
+  not synthesized, rz_voq_state is represented by one rz_voq_row, and paths
+  across unit boundaries are not timed as one path. Hold is not checked after
+  synthesis.
+- The layout figures were measured on the RTL before the last changes, and
+  make pnr has not been rerun on the current RTL.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The D_FLAG deadline of the sweep is argued in the VOQ row and checked by
@@ -123,7 +147,7 @@ lists run in CI and are reported, and their failure does not fail the run.
   leave out the counters, read data, pslverr_o, irq_o and the underflow
   capture, and no concurrent assertion covers the APB response.
 - Coverage counts Verilator's points, one per block of code, so about 3,400
-  lines of RTL give 296 line points. Expression and toggle coverage are not
+  lines of RTL give 298 line points. Expression and toggle coverage are not
   measured, and code that exists only at N = 64 has no points.
 - The reference model's asynchronous flag search has not been timed on a long
   N = 64 run beyond target_async_rematch.
