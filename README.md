@@ -121,8 +121,8 @@ the arbiter valid reset).
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
 
-- CI takes well over the half-hour aim, mostly for the N = 64 top testbench
-  build (about 15 minutes on a loaded machine) and its target runs.
+- CI took 38 minutes on a clean clone with eight cores, over the half-hour
+  aim, mostly for the N = 64 top testbench build and its target runs.
 - Elaboration of the large build needs over 14 GB and 20 minutes, so CI
   elaborates the small and formal builds, which hold every unit. The large
   elaboration has not been completed.
