@@ -127,8 +127,10 @@ lists run in CI and are reported, and their failure does not fail the run.
   elaborates the small and formal builds, which hold every unit. The large
   elaboration has not been completed.
 - Large-build synthesis: rz_weight_sorter and rz_iter_matcher have no N = 64
-  result. Their unit runs need about 10 GB and 8 GB and were stopped for lack
-  of memory while other runs shared the machine. The whole rz_top at N = 64 is
+  result. Their unit runs need about 12 GB and 8 GB. Two runs of each were
+  stopped for lack of memory while other runs shared the machine, and a third
+  sorter run was stopped after 40 minutes in ABC technology mapping, 80
+  minutes into synthesis. The whole rz_top at N = 64 is
   not synthesized, rz_voq_state is represented by one rz_voq_row, and paths
   across unit boundaries are not timed as one path. Hold is not checked after
   synthesis.
