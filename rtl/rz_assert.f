@@ -1,3 +1,4 @@
+rtl/assert/rz_key_order_pkg.sv
 rtl/assert/rz_greedy_matcher_checker.sv
 rtl/assert/rz_iter_matcher_checker.sv
 rtl/assert/rz_voq_state_checker.sv

@@ -39,7 +39,7 @@ iter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_iter_matcher_for
 async: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_async_engine_formal.sv --top rz_async_engine_formal
 voq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_voq_state_formal.sv --top rz_voq_state_formal
 seq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_reconfig_seq_formal.sv --top rz_reconfig_seq_formal
-sorter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_weight_sorter_formal.sv --top rz_weight_sorter_formal
+sorter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rtl/assert/rz_key_order_pkg.sv rz_weight_sorter_formal.sv --top rz_weight_sorter_formal
 regs: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_regs_formal.sv --top rz_regs_formal
 prep
 

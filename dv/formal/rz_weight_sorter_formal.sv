@@ -4,6 +4,7 @@
 
 module rz_weight_sorter_formal
   import rz_pkg::*;
+  import rz_key_order_pkg::*;
 #(
     parameter  int N_PORTS = 4,
     localparam int PORT_W  = $clog2(N_PORTS)
@@ -25,47 +26,6 @@ module rz_weight_sorter_formal
     // Input whose list is checked, free but fixed for the trace
     input logic [PORT_W-1:0] probe_i
 );
-
-  // ---------------------------------------------------------------------------
-  // Datasheet key order
-  // ---------------------------------------------------------------------------
-  // Written from the Interface Specification, section 5.2, and kept apart from
-  // rz_key_gt so that the package compare is checked as well.
-  localparam logic [STAMP_W-1:0] STAMP_HALF = STAMP_W'(1) << (STAMP_W - 1);
-
-  function automatic logic stamp_older(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
-    logic [STAMP_W-1:0] distance;
-    distance = b - a;
-    return (distance >= STAMP_W'(1)) && (distance < STAMP_HALF);
-  endfunction
-
-  function automatic logic key_greater(input rz_key_t a, input rz_key_t b);
-    if (a.nonempty != b.nonempty) begin
-      return a.nonempty;
-    end else if (!a.nonempty) begin
-      return 1'b0;
-    end else if (a.urgent != b.urgent) begin
-      return a.urgent;
-    end else if (a.by_stamp != b.by_stamp) begin
-      return a.by_stamp;
-    end else if (!a.by_stamp) begin
-      return a.value > b.value;
-    end else if (a.saturated || b.saturated) begin
-      return a.saturated && !b.saturated;
-    end
-    return stamp_older(a.value, b.value);
-  endfunction
-
-  // Entry a belongs before entry b: greater key, or equal key and lower output
-  function automatic logic listed_before(input rz_key_t a, input logic [PORT_W-1:0] a_output,
-                                         input rz_key_t b, input logic [PORT_W-1:0] b_output);
-    if (key_greater(a, b)) begin
-      return 1'b1;
-    end else if (key_greater(b, a)) begin
-      return 1'b0;
-    end
-    return a_output < b_output;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Unit under proof
@@ -221,7 +181,7 @@ module rz_weight_sorter_formal
     for (int r = 0; r < N_PORTS; r++) begin
       for (int s = r + 1; s < N_PORTS; s++) begin
         names_each_once &= list_output[r] != list_output[s];
-        sorted &= listed_before(list_key[r], list_output[r], list_key[s], list_output[s]);
+        sorted &= listed_before(list_key[r], list_key[s], list_output[r] < list_output[s]);
       end
       rank_inverse &= list_rank[list_output[r]] == PORT_W'(r);
       rank_trails &= list_rank[last_list_output[r]] == PORT_W'(r);

@@ -12,7 +12,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D CHECK_ORDER -f rtl/rz_formal.f rz_weight_sorter_formal.sv --top rz_weight_sorter_formal
+read_slang -D FORMAL -D CHECK_ORDER -f rtl/rz_formal.f rtl/assert/rz_key_order_pkg.sv rz_weight_sorter_formal.sv --top rz_weight_sorter_formal
 prep
 
 [files]

@@ -4,6 +4,7 @@
 
 module rz_weight_sorter_order_checker
   import rz_pkg::*;
+  import rz_key_order_pkg::*;
 #(
     parameter  int N_PORTS = 64,
     localparam int PORT_W  = $clog2(N_PORTS)
@@ -15,45 +16,6 @@ module rz_weight_sorter_order_checker
     input logic    [N_PORTS-1:0][N_PORTS-1:0][PORT_W-1:0] entry_output_i,
     input rz_key_t [N_PORTS-1:0][N_PORTS-1:0]             entry_key_i
 );
-
-  // ---------------------------------------------------------------------------
-  // Datasheet key order
-  // ---------------------------------------------------------------------------
-  // Kept apart from rz_key_gt so that the package compare is checked as well
-  localparam logic [STAMP_W-1:0] STAMP_HALF = STAMP_W'(1) << (STAMP_W - 1);
-
-  function automatic logic stamp_older(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
-    logic [STAMP_W-1:0] distance;
-    distance = b - a;
-    return (distance >= STAMP_W'(1)) && (distance < STAMP_HALF);
-  endfunction
-
-  function automatic logic key_greater(input rz_key_t a, input rz_key_t b);
-    if (a.nonempty != b.nonempty) begin
-      return a.nonempty;
-    end else if (!a.nonempty) begin
-      return 1'b0;
-    end else if (a.urgent != b.urgent) begin
-      return a.urgent;
-    end else if (a.by_stamp != b.by_stamp) begin
-      return a.by_stamp;
-    end else if (!a.by_stamp) begin
-      return a.value > b.value;
-    end else if (a.saturated || b.saturated) begin
-      return a.saturated && !b.saturated;
-    end
-    return stamp_older(a.value, b.value);
-  endfunction
-
-  function automatic logic listed_before(input rz_key_t a, input logic [PORT_W-1:0] a_output,
-                                         input rz_key_t b, input logic [PORT_W-1:0] b_output);
-    if (key_greater(a, b)) begin
-      return 1'b1;
-    end else if (key_greater(b, a)) begin
-      return 1'b0;
-    end
-    return a_output < b_output;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // List decode
@@ -79,8 +41,8 @@ module rz_weight_sorter_order_checker
         seen[entry_output_i[i][r]] = 1'b1;
         keys_live[i] &= entry_key_i[i][r] == last_key_q[i][entry_output_i[i][r]];
         if (r + 1 < N_PORTS) begin
-          sorted[i] &= listed_before(entry_key_i[i][r], entry_output_i[i][r], entry_key_i[i][r+1],
-                                     entry_output_i[i][r+1]);
+          sorted[i] &= listed_before(entry_key_i[i][r], entry_key_i[i][r+1],
+                                     entry_output_i[i][r] < entry_output_i[i][r+1]);
         end
       end
       names_each_once[i] = &seen;

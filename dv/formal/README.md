@@ -17,7 +17,9 @@ the run instead of weakening it.
 
 Where a property reads a datasheet rule, such as the key order of section 5.2
 or the legality rules of section 11.3, the harness holds its own reference of
-that rule and does not call the unit's function for it. The register harness
+that rule and does not call the unit's function for it. The key order is kept
+in rz_key_order_pkg (rtl/assert), which the sorter harness shares with the
+simulation checker. The register harness
 also keeps a reference shadow set, active set and ERR_STATUS, written from the
 register map.
 
