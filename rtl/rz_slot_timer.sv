@@ -122,7 +122,7 @@ module rz_slot_timer
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       snap_q           <= 1'b0;
-      weight_q         <= WEIGHT_LENGTH;
+      weight_q         <= CFG_RESET.weight;
       weight_changed_q <= 1'b0;
     end else begin
       snap_q           <= snap_slot_hit && !(resort_pending && (mode_i == MODE_GREEDY));
