@@ -224,6 +224,11 @@ Resync while rep_resync_o is low       Report accepted and dropped, bad-report e
 Head report for an empty VOQ           Report accepted and dropped, no error.
 =====================================  ============================================================
 
+UNDERFLOW_CAPTURE holds the input and output of the latest underflow error and
+stays valid until reset. When underflow errors of several inputs are raised
+in the same cycle, as by discard reports accepted in the same cycle, the
+lowest of those inputs is kept.
+
 A stale-grant event occurs when a line card has already discarded the cells
 of a grant that was issued while its discard report waited. The line card
 drops such a grant.
@@ -612,7 +617,7 @@ given in the following table.
 =======  =================  ======  ============  ===============================================
 Offset   Name               Access  Reset         Description
 =======  =================  ======  ============  ===============================================
-0x000    ID                 RO      0x525A0100    Block identifier and version
+0x000    ID                 RO      0x525A0100    Identifier [31:16], version major [15:8], minor [7:0]
 0x004    PARAM              RO      build         N_PORTS [7:0], ITERATIONS [11:8], TAG_W [15:12]
 0x008    CTRL               RW      0x00000000    ENABLE [0], MODE [2:1], WEIGHT [3]
 0x00C    COMMAND            WO      -             RESEND [0], CLEAR_COUNTERS [1]; reads 0
@@ -708,8 +713,14 @@ Bit   Name           Raised by
 -------------
 
 The counters are 32-bit, read-only, wrap at 2^32, and are cleared by reset
-and by COMMAND.CLEAR_COUNTERS. They are listed in the following table at their
-offsets.
+and by COMMAND.CLEAR_COUNTERS. After a CLEAR_COUNTERS write, a counter counts
+no event of the cycle in which the write completes or of an earlier cycle,
+and every event of a later cycle. The cycle of an event that is seen at the
+ports is the cycle in which it is seen there: frame_start_o for FRAMES,
+grant_valid_o for GRANTS, the handshake of a command for COMMANDS and the
+acknowledgment for ACKS. The other events are not seen at the ports in their
+own cycle, so their order against the clear is free. The counters are listed
+in the following table at their offsets.
 
 =======  ===============  ==========================================================
 Offset   Counter          Counts
@@ -768,6 +779,8 @@ Two changes of one port before its command goes out           Merged into one pe
 Matching delivered in the frame boundary cycle                Late, dropped
 Register write completing in a frame boundary cycle           Applied at the next frame boundary
 Error and ERR_STATUS clearing write in one cycle              The bit stays set
+Underflow errors of several inputs in one cycle               UNDERFLOW_CAPTURE keeps the lowest input (4.5)
+Counted event in the cycle of a CLEAR_COUNTERS write          Not counted; counted from the next cycle (11.5)
 RESEND and an ordinary change at one boundary                 One command with all masks set
 Release and grant to the released output in one slot          The released input and output take part in the
                                                               same slot's round
