@@ -18,8 +18,10 @@ only when one records a subset of the other's flags. In asynchronous mode an
 URGENT flag of row i steers only the request of input i, so the inputs are
 searched one by one, combined only where they can meet at a free output, and
 a refused input keeps its possible pointers as alternatives inside one
-candidate. An asynchronous round is also held against the map of the command
-presented two boundaries later, which carries its connection requests.
+candidate. A frame snapshot samples every flag, so it first splits such a
+candidate by the flags that its alternatives assumed set. An asynchronous
+round is also held against the map of the command presented two boundaries
+later, which carries its connection requests.
 
 The number of candidates and of outcomes per decision is limited, and past
 the limit the first ones are kept. A candidate that survives to the end of
@@ -42,7 +44,9 @@ Where the specification leaves a point open, the model reads it as follows.
 * A refused urgent request leaves the input pointer at the requested output.
 * The stale-grant margin counts grants whose grant_valid_o cycle lies from
   the report's first tvalid cycle to the cycle before its acceptance.
-* UNDERFLOW_CAPTURE holds the latest underflow.
+* A snapshot hold follows a greedy snapshot that is taken, not one that is
+  skipped. Only its first cycle, S + 1, is certain, so a report accepted in
+  that cycle fails. Its end depends on the sorter and is not checked.
 * An error or counter event reaches its register within READ_LATENCY cycles;
   a read or an irq_o change is accepted against any value in that window.
 * Every event counts once: two inputs in error in one cycle count twice, and
@@ -204,6 +208,9 @@ ERR_COUNTER = {
     ERR_SKIPPED_ACK: CNT_SKIPPED_ACKS,
     ERR_CFG: CNT_CFG_ERRORS,
 }
+
+# Counters of events seen at the ports, whose clear boundary is exact (11.5)
+PORT_COUNTERS = (CNT_FRAMES, CNT_GRANTS, CNT_COMMANDS, CNT_ACKS)
 
 # fabric-side events depend on the candidate state
 BRANCH_ERRORS = (ERR_LATE_ACK, ERR_ACK_TIMEOUT, ERR_BAD_ACK, ERR_SKIPPED_ACK)
@@ -1492,6 +1499,7 @@ class Model:
         self.cfg_written = False
         self.served = {}
         self.max_check = None
+        self.hold_cycle = None
 
     def reset(self, cycle):
         lines = (self.shadow_line, self.active_line, self.irq_en_line)
@@ -1645,6 +1653,8 @@ class Model:
                 self._ack_timeout(branch, c)
 
         serve = c == self.next_serve
+        if c == self.hold_cycle:
+            self._check_hold(c, kinds.get("REP", ()))
         self._reports(c, kinds.get("REP", ()), serve)
         if serve:
             self.next_serve = None
@@ -2031,6 +2041,13 @@ class Model:
         else:
             self.voqs.head(v, value, self.slot)
 
+    def _check_hold(self, c, reports):
+        # The greedy hold starts in cycle S + 1 and blocks every input (7.1)
+        self.compared["HOLD"] = self.compared.get("HOLD", 0) + 1
+        for event in reports:
+            self._mismatch(c, "REP", "no report accepted in cycle S + 1 of the snapshot hold",
+                           event.line)
+
     def _serve(self, c):
         n = self.n
         occ = self.voqs.occ
@@ -2058,7 +2075,7 @@ class Model:
             self.predicted.append((grant_cycle, "GRANT", i, j))
             self.voqs.serve(i * n + j, self.slot, grant_cycle)
         if served:
-            self.log.add(c, CNT_GRANTS, len(served))
+            self.log.add(grant_cycle, CNT_GRANTS, len(served))
         self.served = dict(served)
 
     @staticmethod
@@ -2092,11 +2109,50 @@ class Model:
                 result[v] = F_SET
         return result
 
+    def _split_alternatives(self, c):
+        """Gives every set of URGENT flags that pointer alternatives assumed
+        set a candidate of its own.
+
+        An input's possible pointers from asynchronous mode sit inside one
+        candidate, each with the flags its path assumed set. A frame snapshot
+        samples every flag, and a flag set on the path of a pointer is still
+        set there, so each candidate assumes the flags of its pointers."""
+        if not any(branch.arb.alts for branch in self.branches):
+            return
+        voqs = self.voqs
+        urgent = voqs.urgent_states(c, self.slot, self.active.age_limit, self.age_change_slot,
+                                    self.boundaries, self.window)
+        children = []
+        for branch in self.branches:
+            choices = []
+            for i, alternatives in sorted(branch.arb.alts.items()):
+                groups = {}
+                for pointer, ones in alternatives:
+                    live = frozenset(item for item in ones if voqs.ss_epoch[item[0]] == item[2]
+                                     and urgent[item[0]] != F_SET)
+                    groups.setdefault(live, []).append((pointer, ones))
+                choices.append([(i, live, kept) for live, kept in groups.items()])
+            combos = list(product(*choices))
+            for combo in combos:
+                child = branch.copy() if len(combos) > 1 else branch
+                for i, live, kept in combo:
+                    if len(kept) == 1:
+                        del child.arb.alts[i]
+                        child.arb.in_ptr[i] = kept[0][0]
+                    else:
+                        child.arb.alts[i] = _canonical(kept)
+                    self._assume(child, live)
+                children.append(child)
+        self._set_branches(children, c)
+
     def _snapshot(self, c, mode):
         n = self.n
         voqs = self.voqs
         cfg = self.active
         t = self.slot
+        self._split_alternatives(c)
+        if mode == MODE_GREEDY:
+            self.hold_cycle = c + 1
         urgent, ss_sat, hs_sat = voqs.flag_states(c, t, cfg.age_limit, self.age_change_slot,
                                                   self.boundaries, self.window)
         occ = np.asarray(voqs.occ, dtype=np.int64)
@@ -2428,9 +2484,16 @@ class Model:
         last = clears[-1] if clears else None
         values = set()
         for d in range(READ_LATENCY + 1):
-            high = log.total(counter, r - 1 - d)
-            low = log.total(counter, last - d - 1) if last is not None else 0
-            values.add((high - low) % COUNTER_MOD)
+            seen = r - 1 - d
+            if last is None:
+                values.add(log.total(counter, seen) % COUNTER_MOD)
+            elif counter in PORT_COUNTERS:
+                # Events of the clear cycle or earlier are never counted
+                high = log.total(counter, max(seen, last))
+                values.add((high - log.total(counter, last)) % COUNTER_MOD)
+            else:
+                high = log.total(counter, seen)
+                values.add((high - log.total(counter, last - d - 1)) % COUNTER_MOD)
         return values
 
     def _bit_values(self, branch, bit, r):
@@ -2451,7 +2514,8 @@ class Model:
                 values.add(0)
                 continue
             last = cycles[index - 1]
-            values.update(value for cycle, value in self.captures if cycle == last)
+            values.add(min((value for cycle, value in self.captures if cycle == last),
+                           key=lambda value: value & 0xFF))
         return values
 
     def _register_values(self, branch, r, addr):

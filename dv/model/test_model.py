@@ -905,6 +905,134 @@ def test_undecided_flag_rejects_other_matching():
     assert model.mismatches[0].kind == "CMD"
 
 
+def switch_lines():
+    """Asynchronous frames from slot 4, greedy from slot 12 (K = 8, m = 5).
+
+    AGE_LIMIT = 1. Inputs 1 and 2 lock outputs 1 and 2 in the round of slot 4,
+    the command of slot 6 connects them and they are served from slot 7.
+    (0,1) and (0,2) arrive after the serve of slot 10, so the round of slot 11
+    sees both URGENT flags undecided, and (0,0) arrives in that serve cycle and
+    is not yet urgent. From pointer 0, input 0 asks output 1 if (0,1) is
+    urgent, else output 2 if (0,2) is, else output 0. Outputs 1 and 2 are
+    held and refuse, and output 0 would lock input 0, which no command shows.
+    So input 0 keeps pointer 1 with (0,1) set or pointer 2 with (0,2) set."""
+    lines = preamble(4, age_limit=1, ctrl=0x5)
+    lines += [rep(62, 1, rm.KIND_ARRIVAL, 1, 50), rep(63, 2, rm.KIND_ARRIVAL, 2, 50),
+              "W 100 0x008 0x1 0xf",
+              rep(170, 0, rm.KIND_ARRIVAL, 1, 1), rep(171, 0, rm.KIND_ARRIVAL, 2, 1),
+              rep(boundary(11) + 1, 0, rm.KIND_ARRIVAL, 0, 1),
+              f"ACK {boundary(6) + 3} 1"]
+    for slot in range(22):
+        lines.append(f"SLOT {boundary(slot)} {slot} {int(slot in (4, 12, 20))}")
+    lines += [f"RESYNC {11 + i} {i} 0" for i in range(4)]
+    lines += [f"CMDV {boundary(2)} 0", f"CMD {boundary(2)} 0 0xf 0xf -",
+              f"CMDV {boundary(6)} 1", f"CMD {boundary(6)} 1 0x6 0x6 1:1,2:2"]
+    for slot in range(7, 20):
+        lines += [f"GRANT {boundary(slot) + 2} 1 1", f"GRANT {boundary(slot) + 2} 2 2"]
+    return lines
+
+
+# The snapshot of slot 15 samples (0,1) and (0,2) 65 cycles after their
+# condition began, inside D_FLAG = 104. Every path assumed one of them set, so
+# (0,0), whose only rivals for output 0 are empty, cannot be matched, and
+# inputs 1 and 2 keep their VOQs only where input 0 does not take the output.
+SWITCH_MATCHINGS = {
+    "urgent_0_1": (["GRANT 327 2 2"], "0x3 0x2 0:1,2:2"),
+    "urgent_0_2": (["GRANT 327 1 1"], "0x5 0x4 0:2,1:1"),
+    "neither_urgent": (["GRANT 327 1 1", "GRANT 327 2 2"], "0x1 0x1 0:0,1:1,2:2"),
+}
+
+
+@pytest.mark.parametrize("name", sorted(SWITCH_MATCHINGS))
+def test_flags_of_pointer_alternatives_hold_at_frame_snapshot(name):
+    grants, command = SWITCH_MATCHINGS[name]
+    lines = switch_lines() + grants + [f"CMDV {boundary(21)} 2",
+                                       f"CMD {boundary(21)} 2 {command}",
+                                       f"END {boundary(21) + 1}"]
+    model = rm.Model(parse_lines(sorted_lines(lines))).run()
+    assert model.stats["overflows"] == 0
+    if name == "neither_urgent":
+        assert not model.passed()
+        assert model.mismatches[0].kind == "GRANT" and model.mismatches[0].cycle == 327
+    else:
+        assert model.passed(), [str(m) for m in model.mismatches]
+
+
+def test_pointer_alternatives_before_frame_snapshot():
+    lines = switch_lines() + [f"END {boundary(12) + 4}"]
+    model = rm.Model(parse_lines(sorted_lines(lines))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+    pointers = [(pointer, sorted(v for v, _, _ in ones))
+                for branch in model.branches for pointer, ones in branch.arb.alts.get(0, ())]
+    assert sorted(pointers) == [(1, [1]), (2, [2])]
+
+
+def hold_lines(report_cycle, ctrl=0x1):
+    # The undecided snapshot of slot 7, taken in cycle 118, with input 0 shown
+    # as the winner
+    cmd = [f"CMDV {boundary(13)} 1", f"CMD {boundary(13)} 1 0x1 0x1 0:0"]
+    lines = undecided_lines() + frame_outputs(cmd) + [f"END {boundary(13) + 4}"]
+    # a head report for an empty VOQ changes nothing (section 4.5)
+    lines += [rep(report_cycle, 3, rm.KIND_HEAD, 3, 1)]
+    if ctrl != 0x1:
+        lines = [line.replace("W 60 0x008 0x1", f"W 60 0x008 {ctrl:#x}") for line in lines]
+    return lines
+
+
+def test_report_in_snapshot_hold_fails():
+    assert rm.Model(parse_lines(sorted_lines(hold_lines(117)))).run().passed()
+    model = rm.Model(parse_lines(sorted_lines(hold_lines(119)))).run()
+    assert not model.passed()
+    assert [(m.cycle, m.kind) for m in model.mismatches] == [(119, "REP")]
+    # the hold lasts at most 8 cycles
+    assert rm.Model(parse_lines(sorted_lines(hold_lines(127)))).run().passed()
+
+
+def test_iterative_snapshot_has_no_hold():
+    # Iterative mode has the same two outcomes here, and an urgent (0,0) wins
+    # output 0 as the command shows
+    model = rm.Model(parse_lines(sorted_lines(hold_lines(119, ctrl=0x3)))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+
+
+def test_underflow_capture_keeps_lowest_input_of_a_cycle():
+    lines = preamble(4)
+    lines += [rep(60, 3, rm.KIND_DISCARD, 1, 2), rep(60, 1, rm.KIND_DISCARD, 2, 1),
+              rep(60, 2, rm.KIND_DISCARD, 3, 4), "END 100"]
+    model = run_free(lines)
+    assert model.read_values(70, rm.REG_UNDERFLOW_CAPTURE) == {(1 << 31) | (2 << 8) | 1}
+    assert model.read_values(70, rm.REG_COUNTERS + 4 * rm.CNT_UNDERFLOWS) == {3}
+    # a later single underflow replaces it, whatever its input
+    model = run_free(lines[:-1] + [rep(80, 3, rm.KIND_DISCARD, 0, 1), "END 100"])
+    assert model.read_values(99, rm.REG_UNDERFLOW_CAPTURE) == {(1 << 31) | (0 << 8) | 3}
+
+
+def grant_counter(model, cycle):
+    return model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_GRANTS)
+
+
+def frame_counter(model, cycle):
+    return model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_FRAMES)
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_clear_counters_boundary_at_port_events(offset):
+    # Grants of (1,1) and (2,2) are seen in cycle 231 = B(14) + 2, the frame
+    # boundary of slot 12 in cycle 197. A clear completing in the cycle of a
+    # pulse or later drops it, one completing in the cycle before keeps it
+    # (section 11.5). Nothing else is granted or framed up to cycle 240.
+    for pulse, count, reader in ((231, 2, grant_counter), (197, 1, frame_counter)):
+        lines = greedy_lines() + [f"W {pulse + offset} 0x00c 0x2 0xf", "ACK 220 1", "END 240"]
+        model = run_free(lines)
+        expected = count if offset < 0 else 0
+        assert reader(model, pulse + 1 + rm.READ_LATENCY) == {expected}
+        if offset < 0:
+            # a read soon after the pulse may not see it yet
+            assert reader(model, pulse + 2) == {0, count}
+        else:
+            assert reader(model, pulse + 2) == {0}
+
+
 # -----------------------------------------------------------------------------
 # Polling formula and half-maximum check
 # -----------------------------------------------------------------------------
