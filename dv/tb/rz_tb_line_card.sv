@@ -287,7 +287,12 @@ module rz_tb_line_card
               shared.expect_error(ERR_STALE_GRANT);
             end else begin
               shared.expect_error(ERR_UNDERFLOW);
-              shared.underflow_capture = longint'(index) | (longint'(port) << 8);
+              // Of several underflows in one cycle the lowest input is kept
+              if (cycle != shared.underflow_cycle || index < int'(shared.underflow_capture[7:0]))
+              begin
+                shared.underflow_capture = longint'(index) | (longint'(port) << 8);
+                shared.underflow_cycle   = cycle;
+              end
             end
             block_occupancy[port] = 0;
           end else begin

@@ -435,6 +435,7 @@ package rz_tb_pkg;
     int                     held_per_output      [MAX_PORTS] [MAX_PORTS];
     int                     stale_grants_seen;
     longint                 underflow_capture;
+    longint                 underflow_cycle                               = -1;
 
     // Errors expected by the models, indexed by error bit: events since the
     // last counter clear, and whether the status bit should be set
