@@ -26,8 +26,11 @@ package rz_tb_reg_test_pkg;
 
     virtual task run_test();
       case (test_name)
-        "regs_access": test_regs_access();
-        default:       super.run_test();
+        "regs_access":          test_regs_access();
+        "underflow_two_inputs": test_underflow_two_inputs();
+        "clear_counters_event": test_clear_counters_event();
+        "cfg_error_count":      test_cfg_error_count();
+        default:                super.run_test();
       endcase
     endtask
 
@@ -545,6 +548,286 @@ package rz_tb_reg_test_pkg;
                   "ACT_CTRL after the boundary");
       wait_slots(int'(active.frame_len) + 2);
       if (shared.last_frame_cycle != frame_at) $fatal(1, "frame started after ENABLE was cleared");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Underflow capture
+    // -------------------------------------------------------------------------
+    // Discards of empty VOQs presented together while disabled, so no grant
+    // widens the stale-grant margin. Every one is accepted in the same cycle.
+    task same_cycle_discards(int inputs[$], int outputs[$], string what);
+      longint accepted[$];
+      longint limit;
+      bit     waiting;
+      wait_reports_sent();
+      foreach (inputs[k]) begin
+        raw_report(inputs[k], report_word(KIND_DISCARD, outputs[k], k + 1));
+        accepted.push_back(-1);
+      end
+      limit = now() + 100;
+      do begin
+        next_cycle();
+        waiting = 0;
+        foreach (inputs[k]) begin
+          if (accepted[k] < 0 && vif.tvalid[inputs[k]] === 1'b1 && vif.tready[inputs[k]] === 1'b1)
+            accepted[k] = now();
+          if (accepted[k] < 0) waiting = 1;
+        end
+        if (now() > limit) $fatal(1, "%s: discards not accepted within 100 cycles", what);
+      end while (waiting);
+      foreach (accepted[k]) begin
+        if (accepted[k] != accepted[0])
+          $fatal(
+              1,
+              "%s: discard of input %0d accepted in cycle %0d, of input %0d in cycle %0d",
+              what,
+              inputs[k],
+              accepted[k],
+              inputs[0],
+              accepted[0]
+          );
+      end
+      wait_reports_sent();
+    endtask
+
+    function logic [31:0] capture_word(int input_port, int output_port);
+      return 32'h8000_0000 | (32'(output_port) << 8) | 32'(input_port);
+    endfunction
+
+    task expect_capture(logic [31:0] expected, string what);
+      logic [31:0] line_cards;
+      line_cards = 32'h8000_0000 | 32'(shared.underflow_capture);
+      if (line_cards !== expected)
+        $fatal(
+            1, "%s: line-card model captures 0x%08h, expected 0x%08h", what, line_cards, expected
+        );
+      read_expect(REG_UNDERFLOW_CAPTURE, expected, 1'b0, what);
+    endtask
+
+    task test_underflow_two_inputs();
+      int inputs [$];
+      int outputs[$];
+      bring_up();
+      program_config(small_config(MODE_GREEDY, WEIGHT_LENGTH));
+      if (n_ports < 16) $fatal(1, "underflow_two_inputs needs 16 ports");
+
+      // Three inputs in one cycle: input 5 is the lowest
+      inputs  = '{9, 5, 12};
+      outputs = '{3, 7, 1};
+      same_cycle_discards(inputs, outputs, "three underflows");
+      check_and_clear_error(ERR_UNDERFLOW, "three underflows in one cycle");
+      if (shared.expected_errors[ERR_UNDERFLOW] != 3)
+        $fatal(1, "line cards expected %0d underflows", shared.expected_errors[ERR_UNDERFLOW]);
+      expect_capture(capture_word(5, 7), "UNDERFLOW_CAPTURE after three underflows");
+
+      // Two more, with input 0 among them, replace it
+      inputs  = '{15, 0};
+      outputs = '{11, 6};
+      same_cycle_discards(inputs, outputs, "two underflows");
+      check_and_clear_error(ERR_UNDERFLOW, "two underflows in one cycle");
+      expect_capture(capture_word(0, 6), "UNDERFLOW_CAPTURE after two underflows");
+
+      // A later single underflow replaces the capture of a lower input
+      inputs  = '{14};
+      outputs = '{2};
+      same_cycle_discards(inputs, outputs, "single underflow");
+      check_and_clear_error(ERR_UNDERFLOW, "single underflow");
+      expect_capture(capture_word(14, 2), "UNDERFLOW_CAPTURE after a later underflow");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Counter clear against port events
+    // -------------------------------------------------------------------------
+    // CLEAR_COUNTERS completing in cycle clear_at, then GRANTS and FRAMES read
+    // from cycle read_at, at least 8 cycles after the last pulse, and compared
+    // with the pulses seen at the ports after clear_at. Returns those counts
+    // and the grants of cycles clear_at - 1 and clear_at. A disagreement is
+    // counted in clear_failures so that every case runs.
+    int clear_failures = 0;
+
+    task clear_and_compare(longint clear_at, longint read_at, string what, output longint grants,
+                           output longint frames, output longint grants_at_clear);
+      longint        grants_before;
+      logic   [31:0] value;
+      if (now() >= clear_at - 1) $fatal(1, "%s: clear cycle %0d already passed", what, clear_at);
+      wait_until_cycle(clear_at - 1);
+      grants_at_clear = shared.grants_total;
+      reg_write(REG_COMMAND, COMMAND_CLEAR_COUNTERS);
+      if (shared.apb_complete_cycle != clear_at)
+        $fatal(1, "%s: clear completed in cycle %0d", what, shared.apb_complete_cycle);
+
+      // The monitors have counted every cycle up to clear_at
+      grants_before = shared.grants_total;
+      grants_at_clear = grants_before - grants_at_clear;
+      frames = 0;
+      while (now() < read_at - 1) begin
+        if (vif.slot_start === 1'b1 && vif.frame_start === 1'b1) frames++;
+        next_cycle();
+      end
+      grants = shared.grants_total - grants_before;
+      reg_read(counter_addr(CNT_GRANTS), value);
+      if (longint'(value) != grants) begin
+        $display("MISMATCH %s: GRANTS = %0d, %0d grants seen after the clear in cycle %0d", what,
+                 value, grants, clear_at);
+        clear_failures++;
+      end
+      reg_read(counter_addr(CNT_FRAMES), value);
+      if (longint'(value) != frames) begin
+        $display("MISMATCH %s: FRAMES = %0d, %0d frame starts seen after the clear in cycle %0d",
+                 what, value, frames, clear_at);
+        clear_failures++;
+      end
+      result({what, "_grants"}, $sformatf("%0d", grants));
+      result({what, "_frames"}, $sformatf("%0d", frames));
+    endtask
+
+    // Every input holds one long VOQ on the diagonal, so once the first
+    // matching is in place every input is granted at B + 2 of every slot.
+    task test_clear_counters_event();
+      cfg_t   cfg;
+      longint slot_len;
+      longint boundary;
+      longint frame_at;
+      longint grants_at_clear;
+      longint grants;
+      longint frames;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      program_config(cfg);
+      fabric_in_time(0);
+      for (int i = 0; i < n_ports; i++) preload(i, i, 600);
+      wait_reports_sent();
+      enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+      wait_frame();
+      wait_slots(int'(cfg.guard_len) + 2);
+      slot_len = longint'(cfg.slot_len);
+      if (shared.grants_per_input[0] == 0) $fatal(1, "no grants after the first matching");
+
+      // Completing in a grant cycle B + 2: those grants are not counted
+      boundary = shared.last_boundary + 2 * slot_len;
+      if (boundary + 3 * slot_len > next_frame_cycle())
+        $fatal(1, "grant slots too close to a frame");
+      clear_and_compare(boundary + 2, boundary + 12, "clear_in_grant_cycle", grants, frames,
+                        grants_at_clear);
+      if (grants_at_clear == 0) $fatal(1, "no grant in the cycle of the clear");
+      if (grants != 0 || frames != 0) $fatal(1, "pulses seen after a clear in the grant cycle");
+
+      // Completing in cycle B + 1: the grants of B + 2 are counted
+      boundary = boundary + 2 * slot_len;
+      clear_and_compare(boundary + 1, boundary + 12, "clear_before_grant_cycle", grants, frames,
+                        grants_at_clear);
+      if (grants_at_clear != 0 || grants == 0)
+        $fatal(1, "grants expected in the cycle after the clear only");
+
+      // Completing in the cycle before a frame boundary: that frame counts
+      frame_at = next_frame_cycle();
+      clear_and_compare(frame_at - 1, frame_at + 12, "clear_before_frame_cycle", grants, frames,
+                        grants_at_clear);
+      if (frames != 1 || shared.last_frame_cycle != frame_at)
+        $fatal(1, "frame start expected in cycle %0d after the clear", frame_at);
+
+      // Completing in the frame boundary cycle: that frame is not counted
+      frame_at = next_frame_cycle();
+      clear_and_compare(frame_at, frame_at + 12, "clear_in_frame_cycle", grants, frames,
+                        grants_at_clear);
+      if (frames != 0 || shared.last_frame_cycle != frame_at)
+        $fatal(1, "frame start expected in the clear cycle %0d", frame_at);
+      if (clear_failures != 0)
+        $fatal(1, "%0d counter reads disagree with the ports", clear_failures);
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Configuration error counter against ERR_STATUS.CFG
+    // -------------------------------------------------------------------------
+    task expect_cfg_state(longint count, bit raised, string what);
+      logic [31:0] status;
+      wait_cycles(4);
+      expect_cfg_errors(count, what);
+      read_value(REG_ERR_STATUS, status);
+      if (status[ERR_CFG] !== raised)
+        $fatal(
+            1,
+            "%s: ERR_STATUS.CFG = %0b with CFG_ERRORS = %0d, expected %0b",
+            what,
+            status[ERR_CFG],
+            count,
+            raised
+        );
+      if (shared.expected_status[ERR_CFG] != raised)
+        $fatal(
+            1,
+            "%s: testbench error model expects ERR_STATUS.CFG = %0b",
+            what,
+            shared.expected_status[ERR_CFG]
+        );
+    endtask
+
+    task clear_cfg_bit();
+      reg_write(REG_ERR_STATUS, 32'(1) << ERR_CFG);
+    endtask
+
+    task test_cfg_error_count();
+      cfg_t   cfg;
+      longint errors;
+      int     short_lookahead;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      program_config(cfg);
+      errors = 0;
+      expect_cfg_state(errors, 1'b0, "after bring-up");
+
+      // Disabled: every shadow write to an illegal set raises once
+      reg_write(REG_SLOT_LEN, 32'd8);
+      errors++;
+      expect_cfg_state(errors, 1'b1, "SLOT_LEN 8 while disabled");
+      clear_cfg_bit();
+      expect_cfg_state(errors, 1'b0, "bit cleared, set still illegal");
+      reg_write(REG_THRESHOLD, {16'd0, cfg.threshold});
+      errors++;
+      expect_cfg_state(errors, 1'b1, "THRESHOLD written to an illegal set");
+      clear_cfg_bit();
+      write_expect(REG_SLOT_LEN + ACT_OFFSET, 32'd8, 4'hF, 1'b1, "write to ACT_SLOT_LEN");
+      write_expect(12'h034, 32'd8, 4'hF, 1'b1, "unmapped write");
+      expect_cfg_state(errors, 1'b0, "writes outside the shadow registers");
+      reg_write(REG_SLOT_LEN, {16'd0, cfg.slot_len});
+      expect_cfg_state(errors, 1'b0, "SLOT_LEN restored");
+
+      // Enabled: checked at every frame boundary, raised once per write
+      fabric_in_time(2);
+      enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+      cfg.enable = 1'b1;
+      short_lookahead = min_lookahead(MODE_GREEDY, int'(cfg.slot_len)) - 1;
+      wait_slots(3);
+      reg_write(REG_LOOKAHEAD, 32'(short_lookahead));
+      reg_write(REG_LOOKAHEAD, 32'(short_lookahead));
+      expect_cfg_state(errors, 1'b0, "two illegal writes before the boundary");
+      wait_frame();
+      errors++;
+      expect_cfg_state(errors, 1'b1, "first boundary after two illegal writes");
+      clear_cfg_bit();
+      wait_frame();
+      expect_cfg_state(errors, 1'b0, "second boundary, no new write");
+      wait_frame();
+      expect_cfg_state(errors, 1'b0, "third boundary, no new write");
+      reg_write(REG_LOOKAHEAD, 32'(short_lookahead));
+      wait_frame();
+      errors++;
+      expect_cfg_state(errors, 1'b1, "boundary after the illegal set is written again");
+
+      // Left set while the bit is still set: the counter keeps counting
+      reg_write(REG_CTRL, 32'h7);
+      wait_frame();
+      errors++;
+      expect_cfg_state(errors, 1'b1, "undefined mode written with the bit set");
+      write_shadows(cfg);
+      wait_frame();
+      expect_cfg_state(errors, 1'b1, "legal set restored");
+      check_active(cfg, "active set kept through the illegal sets");
+      clear_cfg_bit();
+      expect_cfg_state(errors, 1'b0, "bit cleared at the end");
+      finish_run();
     endtask
 
     // -------------------------------------------------------------------------
