@@ -1305,6 +1305,94 @@ module tb_rz_voq_state
     expect_true(seen_adopt[URGENT] >= old_count, "every due flag set");
   endtask
 
+  // Every VOQ of input 0 falls due at the boundary of a greedy snapshot slot.
+  // The longest sorter freeze follows, then a weight change at the frame
+  // boundary m slots later, on the shortest slot that makes m x SLOT_LEN
+  // exactly G_BOUND + 2. A key-changing report is offered in every cycle and
+  // one VOQ is served in every slot, as a fixed connection would be.
+  task automatic flag_deadline();
+    int span;
+    int due_slot;
+    int snap_slot;
+    int frame_slot;
+    int connection;
+    int port;
+    int spent;
+
+    fresh_start();
+    for (int i = 0; i < N_PORTS; i++) force_backlog[i] = -1;
+    longest_stall = 1'b1;
+    span = 16;
+    while ((G_BOUND + 2) % span != 0) span++;
+    cfg_direct.weight = WEIGHT_LENGTH;
+
+    // Fill every VOQ of input 0 within one long slot, so all stamps agree
+    slot_len = N_PORTS + 8;
+    to_serve_cycle();
+    step();
+    for (port = 0; port < N_PORTS; port++) send(0, REP_ARRIVAL, port, 40);
+    expect_true(m_serve[0][0] == m_serve[0][N_PORTS-1], "one stamp for the whole input");
+    slot_len = span;
+
+    // The age limit puts the condition at the snapshot slot
+    snap_slot            = int'(slot_count) + 3;
+    due_slot             = snap_slot;
+    frame_slot           = snap_slot + (G_BOUND + 2) / span;
+    cfg_direct.age_limit = CFG_W'(due_slot - m_serve[0][0]);
+    connection           = N_PORTS - 1;
+
+    while (!(slot_start && int'(slot_count) == snap_slot)) begin
+      if (slot_start) begin
+        direct_serve_req[0]    = 1'b1;
+        direct_serve_output[0] = PORT_W'(connection);
+      end
+      step();
+      direct_serve_req[0] = 1'b0;
+    end
+    direct_serve_req[0]    = 1'b1;
+    direct_serve_output[0] = PORT_W'(connection);
+    direct_snap_pulse      = 1'b1;
+    direct_snap_mode       = MODE_GREEDY;
+    step();
+    direct_serve_req[0] = 1'b0;
+    direct_snap_pulse   = 1'b0;
+
+    spent = 1;
+    repeat (2 * D_FLAG) begin
+      // Reports go to VOQs whose key they still change
+      if (!direct_tvalid[0] || accepted[0]) begin
+        port = int'(below(N_PORTS));
+        for (int k = 0; k < N_PORTS; k++) begin
+          if (!m_flag[0][(port+k)%N_PORTS][URGENT]) begin
+            port = (port + k) % N_PORTS;
+            break;
+          end
+        end
+        direct_tvalid[0] = 1'b1;
+        if (cfg_direct.weight == WEIGHT_LENGTH) begin
+          direct_tdata[0] = make_report(REP_ARRIVAL, port, 1);
+        end else begin
+          direct_tdata[0] = make_report(REP_HEAD, port, int'(slot_count) - int'(below(8)));
+        end
+      end
+      direct_serve_req[0]    = slot_start;
+      direct_serve_output[0] = PORT_W'(connection);
+      if (slot_start && int'(slot_count) == frame_slot) begin
+        cfg_direct.weight = WEIGHT_AGE;
+        seen_weight_change++;
+        connection = 0;
+      end
+      step();
+      spent++;
+    end
+    direct_serve_req[0] = 1'b0;
+    while (!accepted[0]) step();
+    direct_tvalid[0] = 1'b0;
+    steps(4);
+    expect_true(seen_weight_change > 0 && seen_hold > 0, "freeze and weight change reached");
+    expect_true(seen_adopt[URGENT] >= N_PORTS - 1, "every due flag set");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1384,6 +1472,10 @@ module tb_rz_voq_state
       "voq_sweep_bound": begin
         watchdog_limit = 100_000;
         sweep_bound();
+      end
+      "voq_flag_deadline": begin
+        watchdog_limit = 100_000;
+        flag_deadline();
       end
       "voq_saturation": begin
         watchdog_limit = 300_000;
