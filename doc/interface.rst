@@ -362,7 +362,9 @@ is set. The iterative mode uses no hold.
 Each input keeps its N VOQs sorted by key, greatest first, equal keys ordered
 by the lower output index. Every key change makes that entry dirty, and each
 input reinserts one dirty entry per cycle. While the dirty count of an input
-is at BACKLOG_LIMIT, that input accepts no report and its sweep pauses.
+is at BACKLOG_LIMIT, that input accepts no report, and its sweep pauses at a
+visit that would change a key. For 2N + 2 cycles after a change of the active
+CTRL.WEIGHT the sweep does not pause for the backlog.
 
 7.3 Matching
 ------------

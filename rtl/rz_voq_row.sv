@@ -22,6 +22,7 @@ module rz_voq_row
     input logic                     backlog_full_i,
     input rz_weight_e               weight_i,
     input logic                     weight_changed_i,
+    input logic                     resort_i,
     input logic       [  CFG_W-1:0] age_limit_i,
     input logic       [STAMP_W-1:0] slot_i,
 
@@ -245,6 +246,7 @@ module rz_voq_row
   // Sweep stage 2
   // ---------------------------------------------------------------------------
   logic                     pause;
+  logic                     backlog_wait;
   logic       [ PORT_W-1:0] sweep_ptr_q;
   logic                     sweep_valid_q;
   logic       [ PORT_W-1:0] sweep_index_q;
@@ -254,9 +256,6 @@ module rz_voq_row
   logic                     keep_head_q;
   logic                     commit;
   voq_flags_t               sweep_set;
-
-  assign pause                 = hold_i || backlog_full_i;
-  assign commit                = sweep_valid_q && !pause;
 
   assign sweep_set.urgent      = keep_service_q && (service_age_q >= {1'b0, age_limit_i});
   assign sweep_set.service_sat = keep_service_q && (service_age_q >= {1'b0, SAT_AGE});
@@ -344,6 +343,13 @@ module rz_voq_row
     sweep_lane                  = voq_lane(sweep_old, sweep_event, slot_i, by_age);
   end
 
+  // Only a visit that moves its key adds to the sorter backlog, so only such
+  // a visit waits for it. During the reinsertion after a weight change the
+  // backlog is not waited for, because the next greedy snapshot is skipped.
+  assign backlog_wait = backlog_full_i && !resort_i && sweep_valid_q && sweep_lane.changed;
+  assign pause        = hold_i || backlog_wait;
+  assign commit       = sweep_valid_q && !pause;
+
   // ---------------------------------------------------------------------------
   // Record write
   // ---------------------------------------------------------------------------
@@ -429,13 +435,15 @@ module rz_voq_row
   // ---------------------------------------------------------------------------
   // Sweep stage 1
   // ---------------------------------------------------------------------------
-  // A pass needs N + 1 cycles in which the input is not paused, because a
-  // visit waits in stage 2 over a pause instead of being dropped. That leaves
-  // 5N + 79 cycles of D_FLAG = 6N + 80 for pauses: one snapshot hold and
-  // sorter freeze (G_BOUND + 8 = 3N + 72), a backlog of 5 at the start, and
-  // one report change and one flag change per visiting cycle, which the
-  // sorter clears at one entry per cycle. Changes from a weight switch and
-  // from serves inside the window are not in this count.
+  // A pass needs N + 1 cycles in which stage 2 does not wait. It waits over
+  // a snapshot hold, and over a full backlog only with a visit that moves a
+  // key, so visits that move none never cost a pause. That leaves 5N + 79
+  // cycles of D_FLAG = 6N + 80 for pauses: one hold and freeze
+  // (G_BOUND + 8 = 3N + 72), a backlog of 5 at the start, and one report
+  // change and one flag change per visiting cycle. A weight change costs
+  // nothing here, because the backlog is ignored for two passes after it. A
+  // second freeze inside the window (frames only just longer than G_BOUND)
+  // is not in this count.
   logic [PORT_W-1:0] track_index;
   logic              service_touch;
   logic              head_touch;

@@ -67,6 +67,29 @@ module rz_voq_state
   assign serve.done     = done_q;
 
   // ---------------------------------------------------------------------------
+  // Weight-change reinsertion
+  // ---------------------------------------------------------------------------
+  // The sweep ignores the backlog for two passes after a weight change. The
+  // skipped snapshot leaves at least a frame for the extra entries to drain.
+  localparam int RESORT_CYCLES = 2 * N_PORTS + 2;
+  localparam int RESORT_W = $clog2(RESORT_CYCLES + 1);
+
+  logic [RESORT_W-1:0] resort_left_q;
+  logic                resort;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      resort_left_q <= '0;
+    end else if (weight_changed) begin
+      resort_left_q <= RESORT_W'(unsigned'(RESORT_CYCLES));
+    end else if (resort_left_q != '0) begin
+      resort_left_q <= resort_left_q - 1'b1;
+    end
+  end
+
+  assign resort = weight_changed || (resort_left_q != '0);
+
+  // ---------------------------------------------------------------------------
   // Input rows
   // ---------------------------------------------------------------------------
   // Read only by the bound checker
@@ -88,6 +111,7 @@ module rz_voq_state
         .backlog_full_i    (keys.backlog_full[i]),
         .weight_i          (cfg.cfg.weight),
         .weight_changed_i  (weight_changed),
+        .resort_i          (resort),
         .age_limit_i       (cfg.cfg.age_limit),
         .slot_i            (cfg.slot_count),
         .serve_req_i       (serve.req[i]),

@@ -601,13 +601,15 @@ module tb_rz_voq_state
         m_margin[i]++;
       end
 
-      // Sweep allowance for the flags that may appear next cycle
+      // Sweep allowance for the flags that may appear next cycle. A visit
+      // that moves no key, or one in the reinsertion after a weight change,
+      // does not wait for the backlog, so only the hold forbids a setting.
       for (int j = 0; j < N_PORTS; j++) begin
-        m_may_set[i][j][URGENT] = !paused && condition_before[j][URGENT] && m_occ[i][j] != 0 &&
+        m_may_set[i][j][URGENT] = !m_hold && condition_before[j][URGENT] && m_occ[i][j] != 0 &&
                                   !service_written[j];
-        m_may_set[i][j][SERVICE_SAT] = !paused && condition_before[j][SERVICE_SAT] &&
+        m_may_set[i][j][SERVICE_SAT] = !m_hold && condition_before[j][SERVICE_SAT] &&
                                        m_occ[i][j] != 0 && !service_written[j];
-        m_may_set[i][j][HEAD_SAT] = !paused && condition_before[j][HEAD_SAT] &&
+        m_may_set[i][j][HEAD_SAT] = !m_hold && condition_before[j][HEAD_SAT] &&
                                     m_occ[i][j] != 0 && !head_written[j];
       end
 
