@@ -394,7 +394,18 @@ module rz_tb_checks
       if (shared.bound_on && record.arrival_abs >= shared.bound_from_abs) begin
         limit = wait_bound(active, N_PORTS, record.queue_position);
         shared.bound_checked++;
-        if (wait_slots > shared.bound_worst_wait) shared.bound_worst_wait = wait_slots;
+        if (wait_slots > shared.bound_worst_wait || shared.bound_of_worst < 0 ||
+            (wait_slots == shared.bound_worst_wait && limit < shared.bound_of_worst)) begin
+          shared.bound_worst_wait = wait_slots;
+          shared.bound_of_worst   = limit;
+        end
+        if (shared.bound_smallest < 0 || limit < shared.bound_smallest)
+          shared.bound_smallest = limit;
+        if (shared.bound_closest_limit < 0 ||
+            wait_slots * shared.bound_closest_limit > shared.bound_closest_wait * limit) begin
+          shared.bound_closest_wait  = wait_slots;
+          shared.bound_closest_limit = limit;
+        end
         if (wait_slots > limit)
           $fatal(
               1,

@@ -607,6 +607,10 @@ package rz_tb_test_pkg;
       result("stale_grants_seen", $sformatf("%0d", shared.stale_grants_seen));
       result("bound_cells_checked", $sformatf("%0d", shared.bound_checked));
       result("bound_worst_wait_slots", $sformatf("%0d", shared.bound_worst_wait));
+      result("bound_of_worst_wait_slots", $sformatf("%0d", shared.bound_of_worst));
+      result("bound_smallest_slots", $sformatf("%0d", shared.bound_smallest));
+      result("bound_closest_wait_slots", $sformatf("%0d", shared.bound_closest_wait));
+      result("bound_closest_bound_slots", $sformatf("%0d", shared.bound_closest_limit));
     endtask
 
     // -------------------------------------------------------------------------

@@ -1,0 +1,319 @@
+// =============================================================================
+// rz_tb_flag_monitor.sv : VOQ flag timing seen on the key bus
+// =============================================================================
+
+module rz_tb_flag_monitor
+  import rz_tb_pkg::*;
+  import rz_tb_flag_test_pkg::*;
+#(
+    parameter  int N_PORTS = 16,
+    localparam int PORT_W  = $clog2(N_PORTS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports of the block
+    input logic [N_PORTS-1:0]               tvalid_i,
+    input logic [N_PORTS-1:0]               tready_i,
+    input logic [N_PORTS-1:0][REPORT_W-1:0] tdata_i,
+    input logic [N_PORTS-1:0]               resync_i,
+    input logic [N_PORTS-1:0]               grant_valid_i,
+    input logic [N_PORTS-1:0][  PORT_W-1:0] grant_port_i,
+    input logic                             slot_start_i,
+    input logic [ SLOT_W-1:0]               slot_count_i,
+
+    // Key bus between the VOQ state and the sorter
+    input rz_pkg::rz_key_t [N_PORTS-1:0][N_PORTS-1:0] key_i,
+    input logic                                       hold_i,
+    input logic            [N_PORTS-1:0]              backlog_full_i
+);
+
+  timeunit 1ns; timeprecision 100ps;
+
+  localparam int STAMP_MASK = (1 << SLOT_W) - 1;
+
+  // ---------------------------------------------------------------------------
+  // VOQ state rebuilt from the ports
+  // ---------------------------------------------------------------------------
+  int                                occupancy   [N_PORTS][N_PORTS];
+  int                                serve_stamp [N_PORTS][N_PORTS];
+  int                                head_stamp  [N_PORTS][N_PORTS];
+  flag_state_e                       state       [N_PORTS][N_PORTS] [FLAG_COUNT];
+  longint                            since       [N_PORTS][N_PORTS] [FLAG_COUNT];
+  bit                                late_noted  [N_PORTS][N_PORTS] [FLAG_COUNT];
+
+  // Reports of the cycle before, applied once its serve is known
+  bit                                held_valid;
+  logic          [N_PORTS-1:0]       held_taken;
+  logic          [N_PORTS-1:0][31:0] held_data;
+  logic          [N_PORTS-1:0]       held_resync;
+  int                                held_slot;
+
+  int                                slot_now;
+  bit                                slot_known;
+  bit                                tracking;
+
+  rz_tb_flag_log                     log;
+
+  function automatic int age(int stamp, int slot);
+    return (slot - stamp) & STAMP_MASK;
+  endfunction
+
+  function automatic bit condition(int i, int j, int flag, int slot);
+    case (flag)
+      FLAG_URGENT: return age(serve_stamp[i][j], slot) >= log.age_limit;
+      FLAG_SS_SAT: return age(serve_stamp[i][j], slot) >= SAT_AGE;
+      default:     return age(head_stamp[i][j], slot) >= SAT_AGE;
+    endcase
+  endfunction
+
+  function automatic void clear_flag(int i, int j, int flag);
+    state[i][j][flag] = FLAG_CLEAR;
+    since[i][j][flag] = -1;
+    late_noted[i][j][flag] = 0;
+  endfunction
+
+  function automatic void clear_voq(int i, int j);
+    occupancy[i][j] = 0;
+    for (int f = 0; f < FLAG_COUNT; f++) clear_flag(i, j, f);
+  endfunction
+
+  function automatic void clear_all();
+    for (int i = 0; i < N_PORTS; i++) for (int j = 0; j < N_PORTS; j++) clear_voq(i, j);
+    held_valid = 0;
+    slot_known = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Updates of the VOQ state
+  // ---------------------------------------------------------------------------
+  // Order within a cycle: discard, serve, then arrival or head report
+  function automatic void apply_cycle(logic [N_PORTS-1:0] served);
+    logic [2:0] kind;
+    int         port;
+    int         value;
+    int         count;
+    for (int i = 0; i < N_PORTS; i++) begin
+      kind  = held_data[i][31:29];
+      port  = int'(held_data[i][24:17]);
+      value = int'(held_data[i][16:0]);
+      count = int'(held_data[i][15:0]);
+      if (!held_taken[i] || held_resync[i] || kind > KIND_RESYNC || port >= N_PORTS) kind = 3'd7;
+
+      if (kind == KIND_DISCARD && occupancy[i][port] > 0) begin
+        if (count >= occupancy[i][port]) clear_voq(i, port);
+        else occupancy[i][port] -= count;
+      end
+
+      if (served[i]) begin
+        int j;
+        j = int'(grant_port_i[i]);
+        if (occupancy[i][j] == 0)
+          $fatal(1, "flag monitor: grant %0d->%0d to a VOQ empty by the reports", i, j);
+        occupancy[i][j]--;
+        if (occupancy[i][j] == 0) begin
+          clear_voq(i, j);
+        end else begin
+          serve_stamp[i][j] = held_slot;
+          clear_flag(i, j, FLAG_URGENT);
+          clear_flag(i, j, FLAG_SS_SAT);
+        end
+      end
+
+      if (kind == KIND_ARRIVAL && count > 0) begin
+        if (occupancy[i][port] == 0) begin
+          clear_voq(i, port);
+          serve_stamp[i][port] = held_slot;
+          head_stamp[i][port]  = held_slot;
+          occupancy[i][port]   = count;
+        end else begin
+          occupancy[i][port] = (occupancy[i][port] + count > OCC_MAX) ?
+              OCC_MAX : occupancy[i][port] + count;
+        end
+      end
+
+      // A head stamp that is already old enough sets HS_SAT with the report
+      if (kind == KIND_HEAD && occupancy[i][port] > 0) begin
+        head_stamp[i][port] = value;
+        clear_flag(i, port, FLAG_HS_SAT);
+        if (age(value, held_slot) >= SAT_AGE) state[i][port][FLAG_HS_SAT] = FLAG_SET;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Key comparison
+  // ---------------------------------------------------------------------------
+  // The key of cycle c shows the state after the updates of cycle c - 1, so a
+  // flag first shown in cycle c was set in cycle c - 1 and needs its
+  // condition in the slot of that cycle.
+  function automatic void observe(int i, int j, int flag, bit shown, bit visible, longint cycle,
+                                  int slot);
+    longint set_cycle;
+    set_cycle = cycle - 1;
+    if (!visible) begin
+      if (state[i][j][flag] == FLAG_PENDING) begin
+        state[i][j][flag] = FLAG_HIDDEN;
+        log.unobserved[flag]++;
+      end
+      return;
+    end
+    if (shown) begin
+      if (state[i][j][flag] == FLAG_SET) return;
+      if (!condition(i, j, flag, slot))
+        $fatal(
+            1,
+            "cycle %0d: %s of VOQ (%0d,%0d) set before its condition holds",
+            cycle,
+            flag_name(
+                flag
+            ),
+            i,
+            j
+        );
+      if (state[i][j][flag] == FLAG_PENDING)
+        log.record(flag, set_cycle - since[i][j][flag], i, j, since[i][j][flag]);
+      state[i][j][flag] = FLAG_SET;
+      return;
+    end
+    case (state[i][j][flag])
+      FLAG_SET:
+      $fatal(
+          1,
+          "cycle %0d: %s of VOQ (%0d,%0d) cleared with its stamp unchanged",
+          cycle,
+          flag_name(
+              flag
+          ),
+          i,
+          j
+      );
+      FLAG_PENDING: begin
+        if (set_cycle - since[i][j][flag] >= log.d_flag && !late_noted[i][j][flag]) begin
+          late_noted[i][j][flag] = 1;
+          log.note_late(flag, i, j, since[i][j][flag], cycle);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void compare_keys(longint cycle, int slot);
+    rz_pkg::rz_key_t key;
+    bit              nonempty;
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        key = key_i[i][j];
+        nonempty = occupancy[i][j] > 0;
+        if (key.nonempty !== nonempty)
+          $fatal(
+              1,
+              "cycle %0d: key of VOQ (%0d,%0d) nonempty %b, %0d cells by the reports",
+              cycle,
+              i,
+              j,
+              key.nonempty,
+              occupancy[i][j]
+          );
+        if (!nonempty) continue;
+        observe(i, j, FLAG_URGENT, key.urgent, 1'b1, cycle, slot);
+        observe(i, j, FLAG_SS_SAT, key.saturated, key.urgent, cycle, slot);
+        observe(i, j, FLAG_HS_SAT, key.saturated, !key.urgent && key.by_stamp, cycle, slot);
+      end
+    end
+  endfunction
+
+  // Flags whose condition starts with the slot that begins in this cycle
+  function automatic void open_windows(longint cycle, int slot);
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        if (occupancy[i][j] == 0) continue;
+        for (int f = 0; f < FLAG_COUNT; f++) begin
+          if (state[i][j][f] != FLAG_CLEAR || !condition(i, j, f, slot)) continue;
+          state[i][j][f] = FLAG_PENDING;
+          since[i][j][f] = cycle;
+          late_noted[i][j][f] = 0;
+          log.opened[f]++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int open_count();
+    int total;
+    total = 0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        for (int f = 0; f < FLAG_COUNT; f++) total += int'(state[i][j][f] == FLAG_PENDING);
+      end
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocked tracking
+  // ---------------------------------------------------------------------------
+  initial begin
+    log = flag_log();
+    tracking = 0;
+    clear_all();
+  end
+
+  always @(posedge clk_i) begin
+    longint cycle;
+    int     slot_before;
+    cycle = now() - 1;
+    if (!log.on) begin
+      if (tracking) clear_all();
+      tracking = 0;
+    end else if (rst_ni !== 1'b1) begin
+      tracking = 1;
+      clear_all();
+    end else begin
+      tracking = 1;
+      if (held_valid) apply_cycle(grant_valid_i);
+      slot_before = slot_now;
+      if (slot_known) compare_keys(cycle, slot_before);
+      if (slot_start_i === 1'b1) begin
+        slot_now = int'(slot_count_i);
+        slot_known = 1;
+        log.boundary_cycle = cycle;
+        log.slot_number = slot_now;
+        open_windows(cycle, slot_now);
+      end
+      if (cycle == log.mark_cycle) log.open_at_mark = open_count();
+      if (log.window_on) begin
+        log.window_cycles++;
+        if (hold_i === 1'b1) log.hold_cycles++;
+        if (backlog_full_i === '1) log.all_full_cycles++;
+        if (|backlog_full_i) log.any_full_cycles++;
+      end
+      held_valid  = slot_known;
+      held_taken  = tvalid_i & tready_i;
+      held_data   = tdata_i;
+      held_resync = resync_i;
+      held_slot   = slot_now;
+    end
+  end
+
+endmodule
+
+// The key bus is reached by name inside the block, so the monitor is bound
+// to the testbench top rather than connected there
+bind tb_rz_top rz_tb_flag_monitor #(
+    .N_PORTS(N_PORTS)
+) u_flag_monitor (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .tvalid_i      (s_rep_tvalid),
+    .tready_i      (s_rep_tready),
+    .tdata_i       (s_rep_tdata),
+    .resync_i      (rep_resync),
+    .grant_valid_i (grant_valid),
+    .grant_port_i  (grant_port),
+    .slot_start_i  (slot_start),
+    .slot_count_i  (slot_count),
+    .key_i         (u_dut.key_bus.key),
+    .hold_i        (u_dut.key_bus.hold),
+    .backlog_full_i(u_dut.key_bus.backlog_full)
+);
