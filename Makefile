@@ -28,23 +28,120 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
 
 all: lint elab test
 
-# What continuous integration runs
-ci: lint elab test coverage formal mutants
+# -----------------------------------------------------------------------------
+# Parts
+# -----------------------------------------------------------------------------
+# Each check is a part that writes its own log and prints one line. A part
+# records its verdict and succeeds, so that a failure never stops the parts
+# running beside it. The aggregate targets read the verdicts back, print the
+# log of every failed part and fail. A part that left no verdict has failed.
+PART_DIR := $(BUILD)/parts
+
+# $(call part,name,command)
+define part
+@mkdir -p $(PART_DIR); rm -f $(PART_DIR)/$(1).pass $(PART_DIR)/$(1).fail; \
+start=$$(date +%s); \
+if ( $(2) ) > $(PART_DIR)/$(1).log 2>&1; then verdict=pass; else verdict=fail; fi; \
+seconds=$$(( $$(date +%s) - start )); \
+echo $$seconds > $(PART_DIR)/$(1).$$verdict; \
+printf '%-32s %-4s %6s s\n' $(1) $$verdict $$seconds
+endef
+
+# $(call verdicts,parts): table, logs of the failed parts, closing count
+define verdicts
+@passed=0; failed=0; \
+printf '%-32s %-7s %6s  %s\n' part verdict seconds "last line of the log"; \
+for name in $(1); do \
+  last=$$(tail -n 1 $(PART_DIR)/$$name.log 2>/dev/null | cut -c 1-100); \
+  if [ -f $(PART_DIR)/$$name.pass ]; then \
+    verdict=pass; seconds=$$(cat $(PART_DIR)/$$name.pass); passed=$$((passed + 1)); \
+  else \
+    verdict=FAILED; seconds=$$(cat $(PART_DIR)/$$name.fail 2>/dev/null || echo -); \
+    failed=$$((failed + 1)); \
+  fi; \
+  printf '%-32s %-7s %6s  %s\n' $$name $$verdict $$seconds "$$last"; \
+done; \
+for name in $(1); do \
+  if [ ! -f $(PART_DIR)/$$name.pass ]; then \
+    echo "===== $$name failed, its log $(PART_DIR)/$$name.log follows"; \
+    cat $(PART_DIR)/$$name.log 2>/dev/null || echo "no log, the part did not run"; \
+  fi; \
+done; \
+echo "$$passed passed, $$failed failed"; \
+test $$failed = 0
+endef
+
+# -----------------------------------------------------------------------------
+# Generated rules
+# -----------------------------------------------------------------------------
+# One rule per simulation build, test run and mutant, written from the test
+# lists and the mutant table, so that new rows need no edit here.
+TEST_LIST_FILES := dv/tests/cases/unit_tests.txt dv/tests/cases/top_tests.txt
+TEST_LISTS      := $(addprefix --list ,$(TEST_LIST_FILES))
+MUTANT_TABLE    := dv/mutants/mutants.tsv
+
+RUN_TESTS   := $(PYTHON) dv/scripts/run_tests.py --coverage --build $(BUILD) --jobs $(JOBS) \
+               $(TEST_LISTS)
+RUN_MUTANTS := $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
+               --table $(MUTANT_TABLE)
+
+RULES_DIR := $(BUILD)/rules
+
+ifneq ($(filter-out clean,$(or $(MAKECMDGOALS),all)),)
+include $(RULES_DIR)/tests.mk $(RULES_DIR)/mutants.mk
+endif
+
+# The rules are written afresh on every call and replace the file only when
+# they differ, so that make restarts only after a change
+$(RULES_DIR)/tests.mk: FORCE
+	@mkdir -p $(@D)
+	@$(RUN_TESTS) --makefile $@
+
+$(RULES_DIR)/mutants.mk: FORCE
+	@mkdir -p $(@D)
+	@$(RUN_MUTANTS) --makefile $@
+
+FORCE:
+
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+LINT_PARTS     := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-verilator-$(b)-checkers \
+                    lint-slang-$(b) lint-slang-$(b)-checkers)
+ELAB_PARTS      = $(foreach b,$(ELAB_BUILDS),elab-$(b))
+TEST_PARTS     := test-header test-model test-runs test-half-max-traces test-half-max-random \
+                  test-polling
+COVERAGE_PARTS := coverage-merge
+FORMAL_PARTS   := formal-proofs
+MUTANT_PARTS   := mutant-report
+CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(FORMAL_PARTS) \
+                  $(MUTANT_PARTS)
+
+.PHONY: test-header test-model test-runs test-half-max-traces test-half-max-random test-polling \
+        coverage-merge formal-proofs mutant-report
+
+# With make -j the simulation builds come first, largest first, because the
+# N = 64 build and its runs are the longest chain
+ci: $(TEST_BUILDS) $(CI_PARTS)
+	$(call verdicts,$(CI_PARTS))
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
-	@echo "lint: all builds clean"
+lint: $(LINT_PARTS)
+	$(call verdicts,$(LINT_PARTS))
+
+checkers_f = $(if $(filter %-checkers,$1),-f $(ASSERT_F))
+build_f    = rtl/rz_$(patsubst %-checkers,%,$1).f
 
 lint-verilator-%:
-	$(VERILATOR) --lint-only -Wall -f rtl/rz_$*.f rtl/lint/waivers.vlt --top-module rz_top
-	$(VERILATOR) --lint-only -Wall -f rtl/rz_$*.f -f $(ASSERT_F) rtl/lint/waivers.vlt --top-module rz_top
+	$(call part,$@,$(VERILATOR) --lint-only -Wall -f $(call build_f,$*) $(call checkers_f,$*) \
+	  rtl/lint/waivers.vlt --top-module rz_top)
 
 # slang runs with its default warning set, every warning an error
 lint-slang-%:
-	slang --error-limit=50 -Werror -f rtl/rz_$*.f --top rz_top
-	slang --error-limit=50 -Werror -f rtl/rz_$*.f -f $(ASSERT_F) --top rz_top
+	$(call part,$@,slang --error-limit=50 -Werror -f $(call build_f,$*) $(call checkers_f,$*) \
+	  --top rz_top)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -57,35 +154,49 @@ SLANG_UNROLL := --unroll-limit 1000000
 # elab-large runs before a release.
 ELAB_BUILDS := small formal
 
-elab: $(foreach b,$(ELAB_BUILDS),elab-$(b))
-	@echo "elab: small and formal builds clean"
+elab: $(ELAB_PARTS)
+	$(call verdicts,$(ELAB_PARTS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(SLANG_UNROLL) -f rtl/rz_$*.f --top rz_top; \
-	  script syn/elab_checks.ys"
+	$(call part,$@,yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(SLANG_UNROLL) \
+	  -f rtl/rz_$*.f --top rz_top; script syn/elab_checks.ys")
 
 # -----------------------------------------------------------------------------
 # Tests and coverage
 # -----------------------------------------------------------------------------
-TEST_LISTS := --list dv/tests/cases/unit_tests.txt --list dv/tests/cases/top_tests.txt
+# The builds below N = 64 are instrumented, and coverage merges their data.
+# Every testbench is built once per size, and every test runs on that build.
+test: $(TEST_PARTS)
+	$(call verdicts,$(TEST_PARTS))
 
-# The builds below N = 64 are instrumented, and coverage merges their data
-test: test-sw
-	$(PYTHON) dv/scripts/run_tests.py --coverage --build $(BUILD) --jobs $(JOBS) $(TEST_LISTS)
-	$(PYTHON) dv/model/check_half_max.py $(GREEDY_TRACES)
-	$(PYTHON) dv/model/check_half_max.py --random 300 --ports 16 --seed half_max_random
-	$(PYTHON) dv/model/polling.py --ports 16 --guard 10 --load 0.9 \
-	  --cells $(BUILD)/runs/top_async_mean_delay_n16_amber_fox/cells.log
-	@echo "test: all suites passed"
+test-sw: test-header test-model
+	$(call verdicts,test-header test-model)
 
-GREEDY_TRACES := $(foreach r,greedy_basic_n16_amber_fox greedy_basic_n16_cobalt_heron \
-                   greedy_equal_weights_n16_amber_fox greedy_age_n16_quiet_river, \
-                   $(BUILD)/runs/top_$(r)/trace.log)
+test-header:
+	$(call part,$@,$(PYTHON) dv/scripts/check_header.py rtl/rz_pkg.sv sw/rz_regs.h)
 
-test-sw:
-	$(PYTHON) dv/scripts/check_header.py rtl/rz_pkg.sv sw/rz_regs.h
-	$(PYTHON) -m pytest -q dv/model
+test-model:
+	$(call part,$@,$(PYTHON) -m pytest -q dv/model)
+
+test-runs: $(TEST_RUNS)
+	$(call part,$@,$(RUN_TESTS) --report)
+
+GREEDY_RUNS := $(addprefix run-top_,greedy_basic_n16_amber_fox greedy_basic_n16_cobalt_heron \
+                 greedy_equal_weights_n16_amber_fox greedy_age_n16_quiet_river)
+POLLING_RUN := run-top_async_mean_delay_n16_amber_fox
+
+test-half-max-traces: $(GREEDY_RUNS)
+	$(call part,$@,$(PYTHON) dv/model/check_half_max.py \
+	  $(patsubst run-%,$(BUILD)/runs/%/trace.log,$(GREEDY_RUNS)))
+
+test-half-max-random:
+	$(call part,$@,$(PYTHON) dv/model/check_half_max.py --random 300 --ports 16 \
+	  --seed half_max_random)
+
+test-polling: $(POLLING_RUN)
+	$(call part,$@,$(PYTHON) dv/model/polling.py --ports 16 --guard 10 --load 0.9 \
+	  --cells $(patsubst run-%,$(BUILD)/runs/%/cells.log,$(POLLING_RUN)))
 
 test-unit:
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
@@ -95,9 +206,12 @@ test-top:
 	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --list dv/tests/cases/top_tests.txt
 
-# Merges the coverage data written by make test
-coverage: test
-	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) $(TEST_LISTS)
+# Starts when the instrumented runs are done, beside the N = 64 runs
+coverage: $(COVERAGE_PARTS)
+	$(call verdicts,$(COVERAGE_PARTS))
+
+coverage-merge: $(TEST_RUNS_COVERED)
+	$(call part,$@,$(PYTHON) dv/scripts/coverage.py --build $(BUILD) $(TEST_LISTS))
 
 # Long large-build runs, before a release
 test-long:
@@ -107,12 +221,18 @@ test-long:
 # -----------------------------------------------------------------------------
 # Formal and mutants
 # -----------------------------------------------------------------------------
-formal:
-	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal
+# Under make -j the proof runs take their slots from the same jobserver
+formal: $(FORMAL_PARTS)
+	$(call verdicts,$(FORMAL_PARTS))
 
-mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
-	  --table dv/mutants/mutants.tsv
+formal-proofs:
+	+$(call part,$@,$(MAKE) --no-print-directory -C dv/formal BUILD=$(abspath $(BUILD))/formal)
+
+mutants: $(MUTANT_PARTS)
+	$(call verdicts,$(MUTANT_PARTS))
+
+mutant-report: $(MUTANT_RUNS)
+	$(call part,$@,$(RUN_MUTANTS) --report)
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout

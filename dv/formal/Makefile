@@ -43,9 +43,12 @@ KNOWN :=
 # -----------------------------------------------------------------------------
 .PHONY: all runs check clean $(RUNS) $(KNOWN)
 
+# Under the jobserver of a calling make the runs take its slots
+PARALLEL := $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+
 all:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -j$(JOBS) runs
+	@$(MAKE) --no-print-directory $(PARALLEL) runs
 	@$(MAKE) --no-print-directory check
 
 runs: $(RUNS) $(KNOWN)

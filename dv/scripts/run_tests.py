@@ -14,19 +14,27 @@ known_issue is run and reported, and its failure does not fail the suite.
 With --coverage, builds below the large size are instrumented for line,
 branch and cover-property coverage, and each of their runs writes coverage.dat
 into its run folder. Large builds stay uninstrumented for their compile time.
+
+Without a step option the script builds and runs the selected tests itself.
+Under make, --makefile writes one rule per build and per test, so that make's
+jobserver shares the cores among builds, runs and the other targets, and
+--build-one, --run-one and --report are the steps of those rules. Under a
+jobserver the C++ compile of a build takes its slots from make.
 """
 
 import argparse
 import concurrent.futures as futures
 import os
+import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-O2", "--unroll-count", "8",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-O2", "--unroll-count", "8",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-fno-var-tracking",
@@ -36,6 +44,9 @@ VERILATOR_FLAGS = [
 CXX_OPT_SMALL = "-O1"
 CXX_OPT_LARGE = "-O0"
 LARGE_PORTS = 64
+# A large build compiles with at most this many jobs of its own, outside any
+# jobserver, because its peak memory per job has not been measured
+LARGE_BUILD_JOBS = 4
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
 SIM_TIMEOUT_S = 1800
@@ -43,6 +54,7 @@ SIM_TIMEOUT_S = 1800
 # Testbench files are left uninstrumented by the configuration file
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
 COVERAGE_FILE = "coverage.dat"
+VERDICT_FILE = "verdict"
 
 
 class Test:
@@ -91,31 +103,77 @@ def build_dir(build, key, covered):
     return os.path.join(build, "sim", f"{tb_top}_n{n_ports}{'_cov' if covered else ''}")
 
 
+def under_jobserver():
+    return "--jobserver-auth" in os.environ.get("MAKEFLAGS", "")
+
+
+def run_measured(cmd, cwd, log):
+    # wait4 gives the peak resident size of the largest process of the tree
+    process = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               close_fds=False)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_maxrss
+
+
 def build(build_root, key, jobs, covered):
     tb_top, tb_f, n_ports = key
     out = build_dir(build_root, key, covered)
     os.makedirs(out, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
-           *(COVERAGE_FLAGS if covered else []),
-           "-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
-           "--top-module", tb_top, f"-GN_PORTS={n_ports}",
-           "--Mdir", out, "-o", tb_top,
-           "-CFLAGS", CXX_OPT_LARGE if n_ports >= LARGE_PORTS else CXX_OPT_SMALL]
+    status_path = os.path.join(out, VERDICT_FILE)
+    if os.path.exists(status_path):
+        os.remove(status_path)
+    if n_ports >= LARGE_PORTS:
+        jobs = min(jobs, LARGE_BUILD_JOBS)
+    shared = under_jobserver() and n_ports < LARGE_PORTS
+    verilate = ["verilator", *VERILATOR_FLAGS, "--verilate-jobs", "1" if shared else str(jobs),
+                *(COVERAGE_FLAGS if covered else []),
+                "-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
+                "--top-module", tb_top, f"-GN_PORTS={n_ports}",
+                "--Mdir", out, "-o", tb_top,
+                "-CFLAGS", CXX_OPT_LARGE if n_ports >= LARGE_PORTS else CXX_OPT_SMALL]
+    # Without -j the compile joins the jobserver of the calling make
+    compile_cmd = ["make", "-C", out, "-f", f"V{tb_top}.mk",
+                   *([] if shared else ["-j", str(jobs)])]
     start = time.time()
-    with open(os.path.join(out, "build.log"), "w", encoding="utf-8") as log:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
+    peak_kb = 0
+    log_path = os.path.join(out, "build.log")
+    with open(log_path, "w", encoding="utf-8") as log:
+        code = 1
+        for cmd in (verilate, compile_cmd):
+            log.write("$ " + shlex.join(cmd) + "\n")
+            log.flush()
+            code, peak = run_measured(cmd, ROOT, log)
+            peak_kb = max(peak_kb, peak)
+            if code != 0:
+                break
+        log.write(f"largest process {peak_kb / 1048576:.1f} GB\n")
     took = time.time() - start
-    return result.returncode == 0, took, os.path.join(out, "build.log")
+    with open(status_path, "w", encoding="utf-8") as handle:
+        handle.write("ok\n" if code == 0 else "failed\n")
+    return code == 0, took, log_path, peak_kb
+
+
+def build_line(key, ok, took, log, peak_kb):
+    state = "ok" if ok else "FAILED, see " + log
+    return (f"build {key[0]} n{key[2]}: {state} ({took:.0f} s, "
+            f"largest process {peak_kb / 1048576:.1f} GB)")
+
+
+def run_dir_of(build_root, test):
+    return os.path.join(build_root, "runs", test.label.replace(":", "_"))
 
 
 def run(test, build_root, coverage):
     covered = instrumented(coverage, test.build_key)
     binary = os.path.join(build_dir(build_root, test.build_key, covered), test.tb_top)
-    run_dir = os.path.join(build_root, "runs", test.label.replace(":", "_"))
+    run_dir = run_dir_of(build_root, test)
     os.makedirs(run_dir, exist_ok=True)
     coverage_path = os.path.join(run_dir, COVERAGE_FILE)
-    if os.path.exists(coverage_path):
-        os.remove(coverage_path)
+    check_log = os.path.join(run_dir, "model_check.log")
+    for stale in (coverage_path, check_log):
+        if os.path.exists(stale):
+            os.remove(stale)
     cmd = [binary, f"+SEED={test.seed}", *test.plusargs]
     if covered:
         cmd.append(f"+verilator+coverage+file+{coverage_path}")
@@ -136,7 +194,6 @@ def run(test, build_root, coverage):
     detail = "" if passed else f"exit {code}, see {log_path}"
     if passed and test.kind == "top":
         trace = os.path.join(run_dir, "trace.log")
-        check_log = os.path.join(run_dir, "model_check.log")
         with open(check_log, "w", encoding="utf-8") as log:
             check = subprocess.run([sys.executable, os.path.join(ROOT, "dv/model/check_trace.py"), trace],
                                    cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
@@ -147,6 +204,154 @@ def run(test, build_root, coverage):
     return test, passed, time.time() - start, detail, figures
 
 
+def result_line(test, passed, took, detail):
+    state = "pass" if passed else ("KNOWN ISSUE" if test.known_issue else "FAIL")
+    return f"{state:11s} {test.label} ({took:.0f} s) {detail}"
+
+
+def summarize(results):
+    failed = [r for r in results if not r[1] and not r[0].known_issue]
+    known = [r for r in results if not r[1] and r[0].known_issue]
+    fixed = [r for r in results if r[1] and r[0].known_issue]
+    for test, _, _, _, _ in fixed:
+        print(f"note: known issue {test.label} passes now")
+    passed = len(results) - len(failed) - len(known)
+    print(f"known issues: {len(known)} failing as listed")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+def build_name(key, covered):
+    return os.path.basename(build_dir("", key, covered))
+
+
+def write_if_changed(path, text):
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            if handle.read() == text:
+                return
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(text)
+
+
+def write_makefile(path, tests, coverage):
+    """Rules for make: build-<folder> builds, run-<test> runs, largest first."""
+    # The top testbench has the longest runs, so it leads its size
+    keys = sorted({t.build_key for t in tests}, key=lambda k: (-k[2], k[0] != TOP_TB, k[0]))
+    builds = {k: "build-" + build_name(k, instrumented(coverage, k)) for k in keys}
+    ordered = sorted(tests, key=lambda t: -t.n_ports)
+    runs = {t.label: "run-" + t.label.replace(":", "_") for t in tests}
+    lines = [
+        "# Generated by dv/scripts/run_tests.py --makefile from the test lists",
+        "",
+        "TEST_BUILDS := " + " ".join(builds[k] for k in keys),
+        "TEST_RUNS := " + " ".join(runs[t.label] for t in ordered),
+        "TEST_RUNS_COVERED := " + " ".join(runs[t.label] for t in ordered
+                                           if instrumented(coverage, t.build_key)),
+        "",
+        ".PHONY: $(TEST_BUILDS) $(TEST_RUNS)",
+        "",
+    ]
+    # N = 64 builds go one at a time, because two together have not been shown
+    # to fit in memory
+    previous_large = None
+    for key in keys:
+        large = key[2] >= LARGE_PORTS
+        after = f" | {previous_large}" if large and previous_large else ""
+        lines += [f"{builds[key]}:{after}",
+                  f"\t+-@$(RUN_TESTS) --build-one {build_name(key, instrumented(coverage, key))}",
+                  ""]
+        if large:
+            previous_large = builds[key]
+    for test in tests:
+        lines += [f"{runs[test.label]}: {builds[test.build_key]}",
+                  f"\t-@$(RUN_TESTS) --run-one {test.label}", ""]
+    write_if_changed(path, "\n".join(lines))
+
+
+def read_verdict(path):
+    if not os.path.exists(path):
+        return None
+    with open(path, encoding="utf-8") as handle:
+        return handle.read().strip()
+
+
+def build_one(args, tests):
+    keys = {build_name(t.build_key, instrumented(args.coverage, t.build_key)): t.build_key
+            for t in tests}
+    if args.build_one not in keys:
+        print(f"run_tests: no build named {args.build_one}")
+        return 1
+    key = keys[args.build_one]
+    ok, took, log, peak_kb = build(os.path.abspath(args.build), key, args.jobs,
+                                   instrumented(args.coverage, key))
+    print(build_line(key, ok, took, log, peak_kb), flush=True)
+    return 0
+
+
+def run_one(args, tests):
+    chosen = [t for t in tests if t.label == args.run_one]
+    if len(chosen) != 1:
+        print(f"run_tests: {len(chosen)} tests labelled {args.run_one}")
+        return 1
+    test = chosen[0]
+    build_root = os.path.abspath(args.build)
+    covered = instrumented(args.coverage, test.build_key)
+    run_dir = run_dir_of(build_root, test)
+    os.makedirs(run_dir, exist_ok=True)
+    verdict_path = os.path.join(run_dir, VERDICT_FILE)
+    if os.path.exists(verdict_path):
+        os.remove(verdict_path)
+    build_state = read_verdict(os.path.join(build_dir(build_root, test.build_key, covered),
+                                            VERDICT_FILE))
+    if build_state == "ok":
+        _, passed, took, detail, figures = run(test, build_root, args.coverage)
+    else:
+        passed, took, detail, figures = False, 0.0, "build failed", []
+    with open(verdict_path, "w", encoding="utf-8") as handle:
+        handle.write(("pass" if passed else "fail") + f" {took:.0f} {detail}\n")
+        handle.writelines(figure + "\n" for figure in figures)
+    print(result_line(test, passed, took, detail), flush=True)
+    for figure in figures:
+        print(f"            {figure}", flush=True)
+    return 0
+
+
+def report(args, tests):
+    # A run that left no verdict has failed, whatever stopped it
+    build_root = os.path.abspath(args.build)
+    results = []
+    for test in tests:
+        run_dir = run_dir_of(build_root, test)
+        verdict = read_verdict(os.path.join(run_dir, VERDICT_FILE))
+        if verdict is None:
+            results.append((test, False, 0.0, "no verdict, the run did not finish", []))
+            continue
+        lines = verdict.splitlines()
+        fields = lines[0].split(" ", 2)
+        passed = fields[0] == "pass"
+        detail = fields[2] if len(fields) > 2 else ""
+        results.append((test, passed, float(fields[1]), detail, lines[1:]))
+    for test, passed, took, detail, figures in results:
+        print(result_line(test, passed, took, detail))
+        for figure in figures:
+            print(f"            {figure}")
+    for test, passed, _, detail, _ in results:
+        if passed or test.known_issue:
+            continue
+        covered = instrumented(args.coverage, test.build_key)
+        logs = [os.path.join(build_dir(build_root, test.build_key, covered), "build.log")]
+        if detail != "build failed":
+            run_dir = run_dir_of(build_root, test)
+            logs = [os.path.join(run_dir, "sim.log"), os.path.join(run_dir, "model_check.log")]
+        for path in logs:
+            if os.path.exists(path):
+                print(f"----- {test.label}: {path}")
+                with open(path, encoding="utf-8", errors="replace") as handle:
+                    print(handle.read(), end="")
+    return summarize(results)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
@@ -155,6 +360,11 @@ def main():
     parser.add_argument("--only", default="", help="run only tests whose label contains this")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument builds below the large size for coverage")
+    step = parser.add_mutually_exclusive_group()
+    step.add_argument("--makefile", help="write the make rules of the selected tests")
+    step.add_argument("--build-one", help="build the named build folder")
+    step.add_argument("--run-one", help="run the test of this label after its build")
+    step.add_argument("--report", action="store_true", help="report the runs of make")
     args = parser.parse_args()
     build_root = os.path.abspath(args.build)
 
@@ -162,20 +372,36 @@ def main():
     if not tests:
         print("run_tests: no test selected")
         return 1
+    if args.makefile:
+        write_makefile(args.makefile, tests, args.coverage)
+        return 0
+    if args.build_one:
+        return build_one(args, tests)
+    if args.run_one:
+        return run_one(args, tests)
+    if args.report:
+        return report(args, tests)
 
-    # Largest builds first, so that the long compile overlaps the small ones
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (-k[2], k[0]))
+    # Largest builds first, so that the long compile overlaps the small ones,
+    # and one N = 64 build at a time as under make
+    keys = sorted({t.build_key for t in tests}, key=lambda k: (-k[2], k[0] != TOP_TB, k[0]))
     built = {}
     build_jobs = max(1, args.jobs // 2)
+    large_lock = threading.Lock()
+
+    def build_key(key):
+        if key[2] < LARGE_PORTS:
+            return build(build_root, key, build_jobs, instrumented(args.coverage, key))
+        with large_lock:
+            return build(build_root, key, build_jobs, instrumented(args.coverage, key))
+
     with futures.ThreadPoolExecutor(max_workers=2) as pool:
-        jobs = {pool.submit(build, build_root, k, build_jobs, instrumented(args.coverage, k)): k
-                for k in keys}
+        jobs = {pool.submit(build_key, k): k for k in keys}
         for job in futures.as_completed(jobs):
             key = jobs[job]
-            ok, took, log = job.result()
+            ok, took, log, peak_kb = job.result()
             built[key] = ok
-            print(f"build {key[0]} n{key[2]}: {'ok' if ok else 'FAILED, see ' + log} ({took:.0f} s)",
-                  flush=True)
+            print(build_line(key, ok, took, log, peak_kb), flush=True)
 
     results = []
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -188,20 +414,10 @@ def main():
         for job in futures.as_completed(pending):
             results.append(job.result())
             test, passed, took, detail, figures = results[-1]
-            state = "pass" if passed else ("KNOWN ISSUE" if test.known_issue else "FAIL")
-            print(f"{state:11s} {test.label} ({took:.0f} s) {detail}", flush=True)
+            print(result_line(test, passed, took, detail), flush=True)
             for figure in figures:
                 print(f"            {figure}", flush=True)
-
-    failed = [r for r in results if not r[1] and not r[0].known_issue]
-    known = [r for r in results if not r[1] and r[0].known_issue]
-    fixed = [r for r in results if r[1] and r[0].known_issue]
-    for test, _, _, _, _ in fixed:
-        print(f"note: known issue {test.label} passes now")
-    passed = len(results) - len(failed) - len(known)
-    print(f"known issues: {len(known)} failing as listed")
-    print(f"{passed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return summarize(results)
 
 
 if __name__ == "__main__":

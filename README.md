@@ -55,15 +55,27 @@ ASAP7. The ports, registers, timing rules and wait bounds are specified in
 ## Running
 
 The test command is `make ci`. `.ci/run` installs the Python packages of
-`dv/requirements.txt` and calls it. The EDA tools (Verilator 5, slang, Yosys
-with read_slang, SymbiYosys) must be on PATH, and a missing one fails the run.
+`dv/requirements.txt` and calls it as `make -j<slots> -k ci`, with one job
+slot per core and no more than one per 2.5 GB of memory. The EDA tools
+(Verilator 5, slang, Yosys with read_slang, SymbiYosys) must be on PATH, and a
+missing one fails the run.
+
+Under make -j the lint runs, elaborations, simulation builds, test runs, proof
+runs and mutants share the job slots, and the C++ compile of each build takes
+its slots from the same jobserver (except at N = 64, see the known issues).
+Every testbench is built once per size.
+Each check is a part with its own log in
+`build/parts` and prints one line when it ends. The closing table lists every
+part with its verdict, prints the log of each failed part, and ends with a
+line of the form `N passed, N failed`. A failed part never stops the others,
+and any failed or missing part fails the run.
 
 | Target | What it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the large, small and formal builds, with and without checkers |
 | make elab | Yosys elaboration of the small and formal builds: no latch, combinational loop, undriven or multiply driven net |
 | make test | Header check, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
-| make coverage | Line and branch coverage of the instrumented test builds (below N = 64) and the test plan's cover points, with listed exclusions |
+| make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions |
 | make formal | SymbiYosys proofs at N = 4 |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) |
 | make ci | lint, elab, test, coverage, formal and mutants |
@@ -121,8 +133,14 @@ the arbiter valid reset).
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
 
-- CI took 38 minutes on a clean clone with eight cores, over the half-hour
-  aim, mostly for the N = 64 top testbench build and its target runs.
+- CI took 38 minutes on a clean clone with eight cores while its parts ran
+  one after another, over the half-hour aim. The parts run side by side since,
+  and the whole of make ci has not been timed in that form. The longest chain
+  is the N = 64 top testbench build and its target runs.
+- The peak memory of the N = 64 top testbench build has not been measured, so
+  no two N = 64 builds run together, and an N = 64 build compiles with at most
+  four jobs of its own instead of taking job slots. Every build logs the peak
+  resident size of its largest process.
 - Elaboration of the large build needs over 14 GB and 20 minutes, so CI
   elaborates the small and formal builds, which hold every unit. The large
   elaboration has not been completed.

@@ -27,7 +27,8 @@ register map.
 
 The proofs are run with `make formal` from the repository root, or with
 `make -C dv/formal BUILD=<absolute build folder>`. Up to four runs execute at
-once (JOBS). Each run writes its SymbiYosys folder and log under the build
+once (JOBS), or as many as the job slots allow under `make -j` from the
+repository root. Each run writes its SymbiYosys folder and log under the build
 folder, and `summary.txt` there lists the status and wall time of every run.
 The target fails unless every run reports PASS. A counterexample, an
 inconclusive induction (UNKNOWN), a timeout of 480 s, a tool error and a
