@@ -45,6 +45,7 @@ SAT_AGE           61440       Stamp age at which a stamp counts as saturated
 G_BOUND           3N + 64     Greedy matcher latency bound in cycles (256 at N = 64)
 I_BOUND           7 ITER + 6  Iterative matcher latency bound in cycles (48 at N = 64)
 D_FLAG            6N + 80     Latest setting of a VOQ flag, in cycles (section 5.4)
+D_SNAP            3N + 80     Lengthening of the flag window per further greedy snapshot, G_BOUND + 16 (section 5.4)
 ================  ==========  ====================================================
 
 2 Ports
@@ -326,6 +327,15 @@ provided the VOQ stays nonempty and its stamp unchanged. Within that window
 the cycle is left to the implementation, so a reference model must treat a
 flag whose condition began less than D_FLAG cycles before the state it
 samples as undecided. Flags are never set during a snapshot hold.
+
+A greedy snapshot holds the VOQ state and freezes the sorted lists for up to
+G_BOUND + 8 cycles, and a visit that changes a key cannot proceed while the
+backlog of a frozen list is full. Greedy snapshots are counted from
+G_BOUND + 8 cycles before the boundary until the flag is set, and the window
+is lengthened by D_SNAP = G_BOUND + 16 cycles for every counted snapshot after
+the first. This covers its hold, its freeze and the backlog left at the
+release. Skipped snapshots are not counted. A second snapshot can only be
+counted when K x SLOT_LEN < D_FLAG + G_BOUND + 8 (section 14.1).
 
 6 Serving and Grants
 ====================
@@ -796,8 +806,14 @@ Release and grant to the released output in one slot          The released input
 
 The wait of a cell is the number of slots from the slot in which its arrival
 report is accepted to the slot in which it is granted. Let p be the number of
-cells ahead of it in its VOQ at its arrival, T = SLOT_LEN, and
-D = ceil(D_FLAG / T) + 1, the latest delay in slots of a flag.
+cells ahead of it in its VOQ at its arrival, T = SLOT_LEN, and D the latest
+delay in slots of a flag. In iterative and asynchronous mode, and in greedy
+mode with K T >= D_FLAG + G_BOUND + 8, no flag window is lengthened and
+D = ceil(D_FLAG / T) + 1. With shorter greedy frames the window is lengthened
+at most E = ceil((D_FLAG + G_BOUND + 8 - K T) / (K T - D_SNAP)) times, and
+D = ceil((D_FLAG + E D_SNAP) / T) + 1. K T - D_SNAP is at least 2 because
+m T >= G_BOUND + 2 and K >= m + 1. As an example, N = 4 with T = 16, m = 5
+and K = 8 gives E = 2 and D = 19.
 
 The bounds assume a constant legal configuration with the scheduler enabled,
 no report errors, a fabric that accepts every command at its boundary and
