@@ -437,13 +437,14 @@ module rz_voq_row
   // ---------------------------------------------------------------------------
   // A pass needs N + 1 cycles in which stage 2 does not wait. It waits over
   // a snapshot hold, and over a full backlog only with a visit that moves a
-  // key, so visits that move none never cost a pause. That leaves 5N + 79
-  // cycles of D_FLAG = 6N + 80 for pauses: one hold and freeze
-  // (G_BOUND + 8 = 3N + 72), a backlog of 5 at the start, and one report
-  // change and one flag change per visiting cycle. A weight change costs
-  // nothing here, because the backlog is ignored for two passes after it. A
-  // second freeze inside the window (frames only just longer than G_BOUND)
-  // is not in this count.
+  // key, so visits that move none never cost a pause. The budget is
+  //   D_FLAG = (N + 1) + (3N + 72) + 5 + (2N + 2) = 6N + 80
+  // for the visits, one hold and freeze (G_BOUND + 8), a backlog of 5 at the
+  // start, and one report change and one flag change per visiting cycle.
+  // Every further greedy snapshot in the window adds its hold and freeze and
+  // refills the backlog, which D_SNAP = (G_BOUND + 8) + 8 = 3N + 80 covers.
+  // A weight change costs nothing, because the backlog is ignored for two
+  // passes after it.
   logic [PORT_W-1:0] track_index;
   logic              service_touch;
   logic              head_touch;
