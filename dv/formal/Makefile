@@ -25,6 +25,10 @@ RUNS := greedy_maximal.main \
         progress.seq \
         seq_guard.main \
         voq_grant.main \
+        flag_deadline.shortest \
+        flag_deadline.short \
+        flag_deadline.long \
+        reach.flag \
         reach.async \
         reach.iter \
         reach.voq \

@@ -12,6 +12,7 @@ voq
 seq
 sorter
 regs
+flag
 
 [options]
 mode cover
@@ -23,6 +24,7 @@ voq: depth 6
 seq: depth 40
 sorter: depth 8
 regs: depth 8
+flag: depth 120
 
 [engines]
 greedy: smtbmc yices
@@ -32,6 +34,7 @@ voq: smtbmc yices
 seq: smtbmc yices
 sorter: smtbmc bitwuzla
 regs: smtbmc bitwuzla
+flag: smtbmc yices
 
 [script]
 greedy: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_greedy_matcher_formal.sv --top rz_greedy_matcher_formal
@@ -41,6 +44,7 @@ voq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_voq_state_formal.
 seq: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_reconfig_seq_formal.sv --top rz_reconfig_seq_formal
 sorter: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rtl/assert/rz_key_order_pkg.sv rz_weight_sorter_formal.sv --top rz_weight_sorter_formal
 regs: read_slang -D FORMAL -D CHECK_REACH -f rtl/rz_formal.f rz_regs_formal.sv --top rz_regs_formal
+flag: read_slang -D FORMAL -D CHECK_REACH -G FRAME_LEN=6 -f rtl/rz_formal.f rz_voq_flag_formal.sv --top rz_voq_flag_formal
 prep
 
 [files]
@@ -52,3 +56,4 @@ voq: rz_voq_state_formal.sv
 seq: rz_reconfig_seq_formal.sv
 sorter: rz_weight_sorter_formal.sv
 regs: rz_regs_formal.sv
+flag: rz_voq_flag_formal.sv

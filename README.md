@@ -90,7 +90,7 @@ are the worst seen in those runs, not proofs.
 | Asynchronous release-to-lock time, N = 16, heavy load | make test (top async_heavy) | Minimum 5, median 5, mean 8.8, 90th percentile 17, maximum 44 slots |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1910 slots; the polling formula of Section III.B gives 2395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
-| Formal properties at N = 4 | make formal | Every run proved by k-induction (depths 2 to 19 cycles), including the sorter's list order and the register apply, status and error timing |
+| Formal properties at N = 4 | make formal | Every run proved by k-induction (depths 2 to 24 cycles), including the sorter's list order, the register apply, status and error timing, and the flag deadline |
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (298 of 298 Verilator points) and branches 100 % (315 of 315) after 22 listed exclusions, 93.4 % (298 of 319) and 99.7 % (315 of 316) before them; 37 of 37 cover points hit. N = 64 builds are not instrumented |
 | Mutants | make mutants | 29 of 30 rows killed, one waived as equivalent |
 | Small build synthesis, N = 16 | make synth SYN_N_PORTS=16 | 569,240 cells, 38,865 flip-flops, worst setup slack +337 ps at the slow corner after synthesis (no placement), on an earlier revision of the RTL |
@@ -138,10 +138,13 @@ lists run in CI and are reported, and their failure does not fail the run.
   make pnr has not been rerun on the current RTL.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
-- The D_FLAG deadline of the sweep is argued in the VOQ row and checked by
-  unit tests, not proved. The argument does not count the pause of the sweep
-  while the sorter reinserts every entry after a weight change, which could
-  push a flag past the deadline. This is reasoned, not run.
+- The flag deadline of the sweep (interface specification, section 5.4) is
+  proved only at N = 4 in greedy mode with SLOT_LEN = 16, m = 5 and K = 6, 8
+  and 12, against a model of the sorter backlog. At N = 16 and 64 it is
+  argued in the VOQ row and checked by a_flag_deadline in simulation. With
+  greedy frames shorter than D_FLAG + G_BOUND + 8 cycles the window is
+  lengthened by D_SNAP per further snapshot, and the reference model still
+  treats a flag as undecided for D_FLAG cycles only.
 - After a switch from asynchronous to a frame mode, the reference model treats
   flags that it assumed only inside pointer alternatives as undecided at frame
   snapshots, which is permissive for at most one flag window.

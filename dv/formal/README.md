@@ -49,6 +49,7 @@ induction length in cycles.
 | greedy_maximal.sby | | rz_greedy_matcher | A delivered matching is maximal over the frozen lists, leaves busy ports out and pairs only nonempty VOQs | 19 | yices |
 | async_lock.sby | | rz_async_engine | A connect names an output that no other input holds by a lock or reservation, and the connecting input holds it by a lock | 12 | yices |
 | voq_grant.sby | | rz_voq_state | A grant in cycle S + 1 is given exactly when the served VOQ holds a cell after the discards of cycle S | 3 | yices |
+| flag_deadline.sby | shortest, short, long | rz_voq_state | A flag whose condition began at the boundary of a slot is set within its window of section 5.4, D_FLAG lengthened by D_SNAP for every counted greedy snapshot after the first, with SLOT_LEN = 16, m = 5 and K = 6, 8 and 12. At most E + 1 snapshots are counted (section 14.1), and the sweep reaches the VOQ within N + 1 cycles without a wait | 24 | yices |
 | seq_guard.sby | | rz_reconfig_seq | A port named in a command is busy and unserved from the presentation until max(1, L - 1) boundaries after the acceptance, and was not served in the slot before the acceptance | 4 | bitwuzla |
 | progress.sby | async | rz_async_engine | A lock is released after at most SERVICE_CAP grants, and a locked, unbusy input whose VOQ is empty after the serve is released in that slot and takes part in its round, or switches to its reservation | 12 | yices |
 | progress.sby | seq | rz_reconfig_seq | A port whose command was acknowledged in time, and which did not change again, leaves the busy state at the boundary max(1, L - 1) boundaries after the acceptance | 4 | bitwuzla |
@@ -66,7 +67,9 @@ simulation assertion of its own, and a_error_events checks the same stage.
 
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
-reset within the depth of the task.
+reset within the depth of the task. The flag task reaches a flag set by the
+sweep, a wait for the backlog and a window with two counted snapshots at
+K = 6.
 
 ## 4 Assumptions
 
@@ -85,6 +88,12 @@ numbers refer to the Interface Specification.
 | rz_async_engine_formal | Asynchronous mode starts and stops in the cycle after a boundary, and locks load as it starts | 3.1, 9.1, 11.2 |
 | rz_async_engine_formal | SERVICE_CAP and THRESHOLD are constant, with SERVICE_CAP of at least 1 | 11.3, 14.1 |
 | rz_voq_state_formal | None beyond reset. Reports, serves, the hold and the configuration are free, with no bound on counts | |
+| rz_voq_flag_formal | Greedy mode, enabled, with fixed SLOT_LEN, K and m and the first frame at the first boundary. Reset only in the first cycle | 3.1, 7.1, 11.3 |
+| rz_voq_flag_formal | Only input 0 is driven. The rows share no state, so the proof holds for every input | |
+| rz_voq_flag_formal | A report is held until it is taken, and serves come only in cycle S | 2, 3.2 |
+| rz_voq_flag_formal | AGE_LIMIT is legal and constant, and CTRL.WEIGHT changes only in the cycle after a frame boundary, which skips the next snapshot | 7.4, 11.2, 11.3 |
+| rz_voq_flag_formal | The sorter reinserts one settled dirty entry per cycle unless frozen, and the backlog is full at BACKLOG_LIMIT dirty entries | 7.2 |
+| rz_voq_flag_formal | The lists freeze once in each hold, only with no dirty entry, so that the hold lasts at most 8 cycles, and stay frozen for at most G_BOUND cycles | 7.1, 7.3 |
 | rz_reconfig_seq_formal | The configuration is legal and constant apart from ENABLE and MODE, which change after a frame boundary or while disabled | 11.2, 11.3 |
 | rz_reconfig_seq_formal | Matchings and connect sets are partial permutations | 7.3, 8, 9.3 |
 | rz_reconfig_seq_formal | Connect sets arrive in cycle B + 8 | 9.3 |
@@ -115,7 +124,16 @@ when it decides that a port changed.
 The sorter proof fixes the stamp window for a whole trace, so a window that
 moves while stale keys wait in the list is not covered. The register harness
 does not prove the counters, the read data, pslverr_o, irq_o or the underflow
-capture. The D_FLAG deadline of section 5.4 has no proof.
+capture.
+
+The flag deadline is proved for greedy mode at N = 4 with SLOT_LEN = 16 and
+m = 5 only, for K = 6, 8 and 12. The harness reads the stamps, flags and sweep
+state of the row by name, and the sorter is its model of section 7.2, not
+rz_weight_sorter. The window is lengthened by the freeze of every counted
+snapshot and the freeze is taken at its longest, G_BOUND cycles after the
+lists freeze, so the proof does not show that the design meets a shorter
+lengthening than D_SNAP. Mode switches, a reset after the first cycle and
+changes of AGE_LIMIT are not covered.
 
 A bounded search of 8 cycles in error_timing once found ERR_STATUS.CFG set
 three cycles after its check. The configuration error now enters the error
@@ -128,4 +146,6 @@ Every proof run passes. Before error_timing became a proof, with two jobs on a s
 whole set took 278 s of wall time (make formal with JOBS=2). The longest runs
 were greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s.
 The set has not been timed with four jobs since the sorter and register runs
-were added.
+were added. The three flag_deadline tasks took 32 s to 52 s each when run
+alone, three at a time, and the whole set has not been timed since they were
+added.
