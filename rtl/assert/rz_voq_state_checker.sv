@@ -248,6 +248,224 @@ module rz_voq_state_checker
   end
 
   // ---------------------------------------------------------------------------
+  // Flag deadline
+  // ---------------------------------------------------------------------------
+  // The checker keeps its own stamps and reads the flags from the keys. The
+  // urgent flag is always visible, SS_SAT only on an urgent key and HS_SAT
+  // only on a nonurgent key under age weight, so a late flag is reported when
+  // it is visible.
+  localparam int FLAGS = 3;
+  localparam int URGENT = 0;
+  localparam int SERVICE_SAT = 1;
+  localparam int HEAD_SAT = 2;
+  localparam int D_FLAG = 6 * N_PORTS + 80;
+  localparam int G_BOUND = 3 * N_PORTS + 64;
+  localparam int SNAP_SPAN = G_BOUND + HOLD_MAX;
+  localparam int D_SNAP = G_BOUND + 16;
+  localparam int WINDOW_W = 32;
+  localparam int COUNT_W = 8;
+  localparam int DIRTY_W = $clog2(N_PORTS + 1);
+
+  logic [N_PORTS-1:0][N_PORTS-1:0][STAMP_W-1:0] service_stamp_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0][STAMP_W-1:0] head_stamp_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0]              service_write;
+  logic [N_PORTS-1:0][N_PORTS-1:0]              head_write;
+  logic [N_PORTS-1:0][N_PORTS-1:0][STAMP_W-1:0] head_value;
+
+  // Stamp writes of section 5.1, with the discard, serve, arrival order
+  always_comb begin
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        logic             hit;
+        logic [OCC_W-1:0] count;
+        logic [OCC_W-1:0] left;
+        logic             served;
+
+        hit   = accept[i] && !rep_resync_o[i] && report[i].port == PORT_FIELD_W'(unsigned'(j));
+        count = report[i].value[OCC_W-1:0];
+        left  = occupancy[i][j];
+        if (hit && report[i].kind == REP_DISCARD) begin
+          left = (left > count) ? left - count : '0;
+        end
+        served = serve.req[i] && serve.req_output[i] == PORT_W'(unsigned'(j)) && left != '0;
+        if (served) begin
+          left = left - 1'b1;
+        end
+        service_write[i][j] = (served && left != '0) ||
+                              (hit && report[i].kind == REP_ARRIVAL && count != '0 && left == '0);
+        head_write[i][j] = (hit && report[i].kind == REP_ARRIVAL && count != '0 && left == '0) ||
+                           (hit && report[i].kind == REP_HEAD && left != '0);
+        head_value[i][j] = (report[i].kind == REP_HEAD) ? report[i].value : cfg.slot_count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      service_stamp_q <= '0;
+      head_stamp_q    <= '0;
+    end else begin
+      for (int i = 0; i < N_PORTS; i++) begin
+        for (int j = 0; j < N_PORTS; j++) begin
+          if (service_write[i][j]) begin
+            service_stamp_q[i][j] <= cfg.slot_count;
+          end
+          if (head_write[i][j]) begin
+            head_stamp_q[i][j] <= head_value[i][j];
+          end
+        end
+      end
+    end
+  end
+
+  // Sorter backlog of section 7.2, for the backpressure it allows
+  logic [N_PORTS-1:0][ N_PORTS-1:0] dirty_q;
+  logic [N_PORTS-1:0][   DIRTY_W:0] dirty_count;
+  logic [N_PORTS-1:0]               backlog_excess;
+  logic [N_PORTS-1:0][WINDOW_W-1:0] excess_total_q;
+
+  always_comb begin
+    for (int i = 0; i < N_PORTS; i++) begin
+      dirty_count[i] = '0;
+      for (int j = 0; j < N_PORTS; j++) begin
+        dirty_count[i] = dirty_count[i] + (DIRTY_W + 1)'(dirty_q[i][j]);
+      end
+      backlog_excess[i] = keys.backlog_full[i] &&
+                          (dirty_count[i] < (DIRTY_W + 1)'(unsigned'(BACKLOG_LIMIT)));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dirty_q        <= '0;
+      excess_total_q <= '0;
+    end else begin
+      for (int i = 0; i < N_PORTS; i++) begin
+        logic [N_PORTS-1:0] settled;
+        logic [N_PORTS-1:0] pick;
+        settled = dirty_q[i] & ~keys.changed[i];
+        pick    = '0;
+        if (!keys.drained) begin
+          for (int j = N_PORTS - 1; j >= 0; j--) begin
+            if (settled[j]) begin
+              pick = '0;
+              pick[j] = 1'b1;
+            end
+          end
+        end
+        dirty_q[i] <= (dirty_q[i] | keys.changed[i]) & ~pick;
+        excess_total_q[i] <= excess_total_q[i] + WINDOW_W'(backlog_excess[i]);
+      end
+    end
+  end
+
+  // Cycles since the slot boundary and since the last greedy snapshot
+  logic [WINDOW_W-1:0] since_boundary_q;
+  logic [WINDOW_W-1:0] since_snap_q;
+  logic [WINDOW_W-1:0] since_boundary;
+
+  assign since_boundary = cfg.slot_start ? '0 : since_boundary_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_boundary_q <= '0;
+      since_snap_q     <= WINDOW_W'(unsigned'(SNAP_SPAN + 1));
+    end else begin
+      since_boundary_q <= since_boundary + 1'b1;
+      if (greedy_snap) begin
+        since_snap_q <= WINDOW_W'(1);
+      end else if (since_snap_q <= WINDOW_W'(unsigned'(SNAP_SPAN))) begin
+        since_snap_q <= since_snap_q + 1'b1;
+      end
+    end
+  end
+
+  // One window per VOQ and flag
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0]               open_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0][WINDOW_W-1:0] elapsed_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0][ COUNT_W-1:0] snaps_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0][WINDOW_W-1:0] excess_base_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0]               open;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0][WINDOW_W-1:0] elapsed;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0][ COUNT_W-1:0] snaps;
+  logic [N_PORTS-1:0][N_PORTS-1:0][FLAGS-1:0][WINDOW_W-1:0] excess_base;
+  logic [N_PORTS-1:0]                                       flag_late;
+
+  always_comb begin
+    flag_late = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        logic               key_urgent;
+        logic               key_saturated;
+        logic               key_by_stamp;
+        logic [STAMP_W-1:0] service_age;
+        logic [STAMP_W-1:0] head_age;
+        logic [  FLAGS-1:0] condition;
+        logic [  FLAGS-1:0] visible;
+        logic [  FLAGS-1:0] seen;
+
+        key_urgent             = keys.key[i][j].urgent;
+        key_saturated          = keys.key[i][j].saturated;
+        key_by_stamp           = keys.key[i][j].by_stamp;
+        service_age            = cfg.slot_count - service_stamp_q[i][j];
+        head_age               = cfg.slot_count - head_stamp_q[i][j];
+
+        condition[URGENT]      = service_age >= {1'b0, cfg.cfg.age_limit};
+        condition[SERVICE_SAT] = service_age >= {1'b0, SAT_AGE};
+        condition[HEAD_SAT]    = head_age >= {1'b0, SAT_AGE};
+        visible[URGENT]        = 1'b1;
+        visible[SERVICE_SAT]   = key_urgent;
+        visible[HEAD_SAT]      = !key_urgent && cfg.cfg.weight == WEIGHT_AGE;
+        seen[URGENT]           = key_urgent;
+        seen[SERVICE_SAT]      = key_urgent && key_saturated;
+        seen[HEAD_SAT]         = !key_urgent && key_by_stamp && key_saturated;
+
+        for (int f = 0; f < FLAGS; f++) begin
+          logic [WINDOW_W-1:0] allowed;
+
+          // A window opens at the boundary of the slot in which its
+          // condition begins
+          open[i][j][f] = (occupancy[i][j] != '0) && condition[f] && !(visible[f] && seen[f]);
+          if (open_q[i][j][f]) begin
+            elapsed[i][j][f]     = elapsed_q[i][j][f] + 1'b1;
+            snaps[i][j][f]       = snaps_q[i][j][f] + COUNT_W'(greedy_snap);
+            excess_base[i][j][f] = excess_base_q[i][j][f];
+          end else begin
+            elapsed[i][j][f] = since_boundary;
+            snaps[i][j][f]   = COUNT_W'(greedy_snap) +
+                               COUNT_W'(since_snap_q <= since_boundary + WINDOW_W'(unsigned'(SNAP_SPAN)));
+            excess_base[i][j][f] = excess_total_q[i];
+          end
+
+          allowed = WINDOW_W'(unsigned'(D_FLAG)) + excess_total_q[i] - excess_base[i][j][f];
+          if (snaps[i][j][f] > COUNT_W'(1)) begin
+            allowed = allowed + WINDOW_W'(snaps[i][j][f] - COUNT_W'(1)) * WINDOW_W'(unsigned'(D_SNAP));
+          end
+          if (open[i][j][f] && visible[f] && elapsed[i][j][f] > allowed) begin
+            flag_late[i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q        <= open;
+      elapsed_q     <= elapsed;
+      snaps_q       <= snaps;
+      excess_base_q <= excess_base;
+    end
+  end
+
+  for (genvar i = 0; i < N_PORTS; i++) begin : g_flag_deadline
+    a_flag_deadline :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !flag_late[i]);
+  end
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   logic               frame_slot_q;
