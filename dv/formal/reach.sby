@@ -24,7 +24,7 @@ voq: depth 6
 seq: depth 40
 sorter: depth 8
 regs: depth 8
-flag: depth 120
+flag: depth 40
 
 [engines]
 greedy: smtbmc yices

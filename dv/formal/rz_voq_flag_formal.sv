@@ -484,7 +484,7 @@ module rz_voq_flag_formal
     if (rst_ni) begin
       c_flag_set : cover (continued && !pending && nonempty && flag);
       c_backlog_wait : cover (pending && backlog_wait);
-      c_two_snaps : cover (pending && snaps > COUNT_W'(1));
+      c_snap_in_window : cover (continued && snap);
     end
   end
 `endif

@@ -68,8 +68,9 @@ simulation assertion of its own, and a_error_events checks the same stage.
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
 reset within the depth of the task. The flag task reaches a flag set by the
-sweep, a wait for the backlog and a window with two counted snapshots at
-K = 6.
+sweep, a wait for the backlog and a snapshot inside an open window at K = 6.
+A window with two counted snapshots needs more than 110 cycles from reset and
+is not covered within the time limit.
 
 ## 4 Assumptions
 
