@@ -67,7 +67,11 @@ Where the specification leaves a point open, the model reads it as follows.
   checked at once.
 * rep_resync_o may rise anywhere from the first reset cycle to the first
   cycle after reset.
-* A greedy snapshot that is taken sees fully sorted keys."""
+* A greedy snapshot that is taken sees fully sorted keys.
+* A flag is set in cycle B + D_FLAG at the latest, B being the boundary of
+  the first slot in which its condition holds, and takes effect at the end
+  of that cycle like a report. A decision that samples the state at the end
+  of cycle c therefore sees the flag set when c - B >= D_FLAG."""
 
 import heapq
 from bisect import bisect_right
@@ -1244,6 +1248,9 @@ class Voqs:
 
     @staticmethod
     def _window(start, cycle, slot, boundaries, window):
+        # A flag whose condition begins at the boundary in cycle B is set in
+        # cycle B + D_FLAG at the latest, so the key shows it from
+        # B + D_FLAG + 1. The state at the end of cycle B + D_FLAG holds it.
         state = np.zeros(start.shape, dtype=np.int8)
         began = start <= slot
         if began.any():

@@ -10,6 +10,7 @@ import random
 import sys
 from itertools import product
 
+import numpy as np
 import pytest
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -811,6 +812,21 @@ def test_counter_read_window():
     # see it, a read READ_LATENCY cycles later must
     assert model.read_values(38, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {0, 1}
     assert model.read_values(38 + rm.READ_LATENCY + 1, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {1}
+
+
+def test_flag_deadline_edge():
+    # AGE_LIMIT = 3 and an arrival in slot 2 put the URGENT condition of (0,0)
+    # at the boundary of slot 5, cycle 85. D_FLAG = 104 at N = 4, so the flag
+    # is set in cycle 189 at the latest and shows from cycle 190 (section 5.4).
+    # A decision in cycle c samples the state at the end of c.
+    voqs = rm.Voqs(4)
+    voqs.arrival(0, 3, 2)
+    boundaries = np.array([boundary(slot) for slot in range(16)], dtype=np.int64)
+    cases = [(84, 4, rm.F_CLEAR), (85, 5, rm.F_UNDECIDED), (188, 11, rm.F_UNDECIDED),
+             (189, 11, rm.F_SET)]
+    for cycle, slot, state in cases:
+        urgent = voqs.urgent_states(cycle, slot, 3, 0, boundaries, rm.d_flag(4))
+        assert urgent[0] == state, cycle
 
 
 def undecided_lines():

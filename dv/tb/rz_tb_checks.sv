@@ -66,6 +66,7 @@ module rz_tb_checks
   bit                                   pending_valid;
   cfg_t                                 pending_cfg;
   longint                               pending_cycle;
+  bit                                   weight_changed;
 
   // ---------------------------------------------------------------------------
   // Time base state
@@ -84,6 +85,7 @@ module rz_tb_checks
   int                                   frame_len_now;
   longint                               last_frame_cycle;
   longint                               last_frame_abs;
+  bit                                   frames_running;
 
   int                                   cell_fd;
 
@@ -116,6 +118,7 @@ module rz_tb_checks
     cfg_armed = 1;
     pending_valid = 0;
     pending_cycle = -1;
+    weight_changed = 0;
     in_reset = 0;
     reset_cycle = -1;
     run_cycle = -1;
@@ -130,6 +133,7 @@ module rz_tb_checks
     frame_len_now = 0;
     last_frame_cycle = -1;
     last_frame_abs = -1;
+    frames_running = 0;
     cell_fd = 0;
     cmd_waiting = 0;
     next_tag = 0;
@@ -170,6 +174,7 @@ module rz_tb_checks
         due_high = cycle + 3;
       end
     end
+    if (cfg.weight != active.weight) weight_changed = 1;
     active = cfg;
     if (!was_enabled && active.enable) begin
       enable_cycle  = cycle + 1;
@@ -197,10 +202,13 @@ module rz_tb_checks
     if (frame_start_i === 1'b1 && slot_start_i === 1'b1 && enabled_now) begin
       if (check_shadow()) make_active(shadow, cycle);
     end
+
+    // The active set of the next cycle decides, so a write that completes in
+    // the boundary cycle that clears ENABLE is checked at once
     if (psel_i && penable_i && pready_i && pwrite_i && is_shadow_addr(paddr_i)) begin
       shadow = cfg_write(shadow, paddr_i, pwdata_i, pstrb_i);
       cfg_armed = 1;
-      if (!enabled_now && check_shadow()) begin
+      if (!active.enable && check_shadow()) begin
         pending_valid = 1;
         pending_cfg   = shadow;
         pending_cycle = cycle + 2;
@@ -281,6 +289,21 @@ module rz_tb_checks
       last_frame_abs = abs_slot;
       shared.frames_seen++;
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Snapshot slots
+  // ---------------------------------------------------------------------------
+  // A weight change since the last snapshot slot of a frame mode skips the
+  // greedy snapshot, and a skipped snapshot has no hold. Called at a slot
+  // boundary once the set of the new slot is active.
+  function automatic void note_snapshot_slot(longint cycle, bit enabled_before);
+    if (!enabled_before) frames_running = 0;
+    if (frame_start_i === 1'b1) frames_running = active.enable;
+    if (!active.enable || !frames_running || active.mode == 2'(MODE_ASYNC)) return;
+    if (boundaries_in_frame != frame_len_now - int'(active.lookahead)) return;
+    if (active.mode == 2'(MODE_GREEDY) && !weight_changed) shared.greedy_hold_from = cycle + 2;
+    weight_changed = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -450,6 +473,9 @@ module rz_tb_checks
       frame_pending = 0;
       cfg_armed = 1;
       pending_valid = 0;
+      weight_changed = 0;
+      frames_running = 0;
+      shared.greedy_hold_from = -1;
       last_boundary = -1;
       boundaries_in_frame = 0;
       frame_len_now = 0;
@@ -479,6 +505,7 @@ module rz_tb_checks
         due_low = cycle + longint'(active.slot_len);
         due_high = due_low;
         if (frame_start_i === 1'b1) frame_len_now = int'(active.frame_len);
+        note_snapshot_slot(cycle, enabled_before);
       end
       check_command(cycle);
       if (reset_cycle >= 0) check_resync(cycle);

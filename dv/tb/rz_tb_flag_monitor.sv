@@ -31,6 +31,7 @@ module rz_tb_flag_monitor
   timeunit 1ns; timeprecision 100ps;
 
   localparam int STAMP_MASK = (1 << SLOT_W) - 1;
+  localparam int HOLD_LIMIT = 8;
 
   // ---------------------------------------------------------------------------
   // VOQ state rebuilt from the ports
@@ -54,6 +55,7 @@ module rz_tb_flag_monitor
   bit                                tracking;
 
   rz_tb_flag_log                     log;
+  rz_tb_env                          shared;
 
   function automatic int age(int stamp, int slot);
     return (slot - stamp) & STAMP_MASK;
@@ -146,7 +148,13 @@ module rz_tb_flag_monitor
   // ---------------------------------------------------------------------------
   // The key of cycle c shows the state after the updates of cycle c - 1, so a
   // flag first shown in cycle c was set in cycle c - 1 and needs its
-  // condition in the slot of that cycle.
+  // condition in the slot of that cycle. A flag whose condition begins at the
+  // boundary in cycle B is set in cycle B + D_FLAG at the latest and is shown
+  // from cycle B + D_FLAG + 1.
+  function automatic longint latest_shown(longint since);
+    return since + longint'(log.d_flag) + 1;
+  endfunction
+
   function automatic void observe(int i, int j, int flag, bit shown, bit visible, longint cycle,
                                   int slot);
     longint set_cycle;
@@ -189,7 +197,7 @@ module rz_tb_flag_monitor
           j
       );
       FLAG_PENDING: begin
-        if (set_cycle - since[i][j][flag] >= log.d_flag && !late_noted[i][j][flag]) begin
+        if (cycle >= latest_shown(since[i][j][flag]) && !late_noted[i][j][flag]) begin
           late_noted[i][j][flag] = 1;
           log.note_late(flag, i, j, since[i][j][flag], cycle);
         end
@@ -251,12 +259,100 @@ module rz_tb_flag_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Snapshot hold
+  // ---------------------------------------------------------------------------
+  // No flag is set and no report is accepted in a cycle of the hold. The hold
+  // starts in cycle S + 1 of a greedy snapshot that is taken. Its end is taken
+  // from the hold of the key bus, at most 8 cycles after that.
+  longint                                     hold_from;
+  longint                                     hold_last;
+  rz_pkg::rz_key_t [N_PORTS-1:0][N_PORTS-1:0] hold_keys;
+
+  function automatic void check_hold_flags(longint cycle);
+    rz_pkg::rz_key_t earlier;
+    rz_pkg::rz_key_t later;
+    int              flag;
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int j = 0; j < N_PORTS; j++) begin
+        earlier = hold_keys[i][j];
+        later   = key_i[i][j];
+        if (!earlier.nonempty || !later.nonempty) continue;
+        flag = -1;
+        if (!earlier.urgent && later.urgent) flag = FLAG_URGENT;
+        else if (!earlier.saturated && later.saturated && earlier.urgent && later.urgent)
+          flag = FLAG_SS_SAT;
+        else if (!earlier.saturated && later.saturated && !earlier.urgent && !later.urgent &&
+                 earlier.by_stamp && later.by_stamp)
+          flag = FLAG_HS_SAT;
+        if (flag >= 0)
+          $fatal(
+              1,
+              "cycle %0d: %s of VOQ (%0d,%0d) set in cycle %0d, inside the snapshot hold from cycle %0d",
+              cycle,
+              flag_name(
+                  flag
+              ),
+              i,
+              j,
+              hold_last,
+              hold_from
+          );
+      end
+    end
+  endfunction
+
+  function automatic void track_hold(longint cycle);
+    bit in_hold;
+    if (hold_last == cycle - 1) begin
+      check_hold_flags(cycle);
+      log.hold_checks++;
+    end
+    if (shared.greedy_hold_from == cycle) begin
+      hold_from = cycle;
+      log.holds_checked++;
+    end
+    in_hold = cycle == hold_from ||
+        (hold_last == cycle - 1 && hold_i === 1'b1 && cycle < hold_from + HOLD_LIMIT);
+    if (hold_last == cycle - 1 && hold_i === 1'b1 && cycle == hold_from + HOLD_LIMIT)
+      $fatal(
+          1,
+          "cycle %0d: snapshot hold from cycle %0d lasts over %0d cycles",
+          cycle,
+          hold_from,
+          HOLD_LIMIT
+      );
+    if (!in_hold) return;
+    if ((tvalid_i & tready_i) != '0)
+      $fatal(
+          1,
+          "cycle %0d: report accepted inside the snapshot hold from cycle %0d (inputs 0x%0h)",
+          cycle,
+          hold_from,
+          tvalid_i & tready_i
+      );
+    hold_keys = key_i;
+    hold_last = cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Clocked tracking
   // ---------------------------------------------------------------------------
   initial begin
     log = flag_log();
+    shared = env();
     tracking = 0;
+    hold_from = -1;
+    hold_last = -1;
     clear_all();
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni !== 1'b1) begin
+      hold_from = -1;
+      hold_last = -1;
+    end else begin
+      track_hold(now() - 1);
+    end
   end
 
   always @(posedge clk_i) begin

@@ -52,6 +52,10 @@ package rz_tb_flag_test_pkg;
     longint all_full_cycles;
     longint any_full_cycles;
 
+    // Greedy snapshot holds checked for flag settings, from any test
+    longint holds_checked;
+    longint hold_checks;
+
     longint opened          [FLAG_COUNT];
     longint measured        [FLAG_COUNT];
     longint late            [FLAG_COUNT];
@@ -73,6 +77,8 @@ package rz_tb_flag_test_pkg;
       hold_cycles = 0;
       all_full_cycles = 0;
       any_full_cycles = 0;
+      holds_checked = 0;
+      hold_checks = 0;
       for (int f = 0; f < FLAG_COUNT; f++) begin
         opened[f] = 0;
         measured[f] = 0;
@@ -311,6 +317,8 @@ package rz_tb_flag_test_pkg;
       if (flags.open_at_mark < n_ports)
         $fatal(1, "only %0d flag windows open at the target slot", flags.open_at_mark);
       if (at_hold && flags.hold_cycles == 0) $fatal(1, "no snapshot hold inside the report load");
+      if (at_hold && flags.hold_checks == 0)
+        $fatal(1, "no snapshot hold checked for flag settings");
       if (!at_hold && flags.all_full_cycles == 0)
         $fatal(1, "no cycle with every input at its backlog limit after the weight change");
 
@@ -344,6 +352,8 @@ package rz_tb_flag_test_pkg;
       result({key, "_hold_cycles"}, $sformatf("%0d", flags.hold_cycles));
       result({key, "_all_inputs_full_cycles"}, $sformatf("%0d", flags.all_full_cycles));
       result({key, "_any_input_full_cycles"}, $sformatf("%0d", flags.any_full_cycles));
+      result({key, "_holds_checked"}, $sformatf("%0d", flags.holds_checked));
+      result({key, "_hold_checks"}, $sformatf("%0d", flags.hold_checks));
     endfunction
 
     // -------------------------------------------------------------------------

@@ -450,6 +450,7 @@ package rz_tb_pkg;
     longint                 last_boundary                                 = -1;
     longint                 last_frame_cycle                              = -1;
     longint                 last_frame_abs                                = -1;
+    longint                 greedy_hold_from                              = -1;
     longint                 abs_slot                                      = 0;
     longint                 frames_seen                                   = 0;
     longint                 grants_seen                                   = 0;

@@ -30,6 +30,7 @@ package rz_tb_reg_test_pkg;
         "underflow_two_inputs": test_underflow_two_inputs();
         "clear_counters_event": test_clear_counters_event();
         "cfg_error_count":      test_cfg_error_count();
+        "write_at_disable":     test_write_at_disable();
         default:                super.run_test();
       endcase
     endtask
@@ -827,6 +828,123 @@ package rz_tb_reg_test_pkg;
       check_active(cfg, "active set kept through the illegal sets");
       clear_cfg_bit();
       expect_cfg_state(errors, 1'b0, "bit cleared at the end");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Shadow write in the frame boundary cycle that clears ENABLE
+    // -------------------------------------------------------------------------
+    // ENABLE is cleared in the shadow, and a second shadow write completes in
+    // the frame boundary cycle that applies it. The active ENABLE of the next
+    // cycle is 0, so the write is checked at once and, if legal, is active two
+    // cycles after it completes. No later boundary would apply it.
+    task write_in_clearing_boundary(logic [11:0] addr, logic [31:0] data, bit legal,
+                                    inout cfg_t shadow, inout cfg_t active, input string what);
+      longint        frame_at;
+      longint        errors;
+      logic   [31:0] status;
+      if (!active.enable) $fatal(1, "%s: needs the scheduler enabled", what);
+      errors = shared.expected_errors[ERR_CFG];
+      wait_slots(2);
+      shadow.enable = 1'b0;
+      write_expect(REG_CTRL, cfg_read(shadow, REG_CTRL), 4'hF, 1'b0, {what, ", ENABLE cleared"});
+      active = shadow;
+
+      shadow = cfg_write(shadow, addr, data, 4'hF);
+      if (cfg_legal(shadow, n_ports) != legal)
+        $fatal(
+            1,
+            "%s: step marked %0s, legality rules say otherwise",
+            what,
+            legal ? "legal" : "illegal"
+        );
+      if (legal) active = shadow;
+      else errors++;
+      frame_at = next_frame_cycle();
+      wait_until_cycle(frame_at - 1);
+      write_expect(addr, data, 4'hF, 1'b0, what);
+      if (shared.apb_complete_cycle != frame_at)
+        $fatal(
+            1,
+            "%s: write completed in cycle %0d, frame boundary in cycle %0d",
+            what,
+            shared.apb_complete_cycle,
+            frame_at
+        );
+      if (shared.last_frame_cycle != frame_at)
+        $fatal(1, "%s: no frame boundary in cycle %0d", what, frame_at);
+
+      // First read in the second cycle after the write
+      read_expect(addr + ACT_OFFSET, cfg_read(active, addr), 1'b0, {what, ", active copy"});
+      if (shared.apb_complete_cycle != frame_at + 2)
+        $fatal(1, "%s: active copy read in cycle %0d", what, shared.apb_complete_cycle);
+      read_expect(REG_CTRL + ACT_OFFSET, cfg_read(active, REG_CTRL), 1'b0, {what, ", ACT_CTRL"});
+      read_expect(REG_STATUS, status_pending(shadow, active), 1'b0, {what, ", STATUS"});
+
+      // The error of an illegal write, raised two cycles after its check at the latest
+      read_value(REG_ERR_STATUS, status);
+      if (status[ERR_CFG] !== !legal)
+        $fatal(
+            1,
+            "%s: ERR_STATUS.CFG = %0b in cycle %0d, %0s",
+            what,
+            status[ERR_CFG],
+            shared.apb_complete_cycle,
+            legal ? "no error expected" : "error expected"
+        );
+      if (shared.expected_errors[ERR_CFG] != errors)
+        $fatal(
+            1,
+            "%s: testbench register model counts %0d configuration errors, expected %0d",
+            what,
+            shared.expected_errors[ERR_CFG],
+            errors
+        );
+      if (shared.active_cfg != active || shared.shadow_cfg != shadow)
+        $fatal(1, "%s: testbench register model disagrees with the rules", what);
+
+      // Nothing changes over the slots that follow
+      wait_slots(3);
+      if (shared.last_frame_cycle != frame_at)
+        $fatal(1, "%s: frame started after ENABLE was cleared", what);
+      expect_registers(shadow, active, {what, ", three slots later"});
+      expect_cfg_errors(errors, {what, ", three slots later"});
+      result({what, "_cycle"}, $sformatf("%0d", frame_at));
+    endtask
+
+    task test_write_at_disable();
+      cfg_t shadow;
+      cfg_t active;
+      int   short_lookahead;
+      bring_up();
+      shadow = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      program_config(shadow);
+      fabric_in_time(2);
+      set_traffic(0.5, PATTERN_UNIFORM, 10);
+      enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+      shadow.enable = 1'b1;
+      active = shadow;
+      expect_registers(shadow, active, "enabled");
+      wait_frames(2);
+
+      // Legal FRAME_LEN
+      write_in_clearing_boundary(REG_FRAME_LEN, 32'd40, 1'b1, shadow, active, "legal_write");
+
+      // Illegal LOOKAHEAD, one short of the greedy bound, after a restart
+      enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+      shadow.enable = 1'b1;
+      active = shadow;
+      expect_registers(shadow, active, "enabled again");
+      wait_frames(2);
+      short_lookahead = min_lookahead(MODE_GREEDY, int'(active.slot_len)) - 1;
+      write_in_clearing_boundary(REG_LOOKAHEAD, 32'(short_lookahead), 1'b0, shadow, active,
+                                 "illegal_write");
+
+      // The restored LOOKAHEAD is checked at once
+      disabled_write(REG_LOOKAHEAD, {16'd0, active.lookahead}, 4'hF, 1'b1, shadow, active,
+                     "LOOKAHEAD restored");
+      expect_registers(shadow, active, "LOOKAHEAD restored");
+      check_and_clear_error(ERR_CFG, "illegal write in the clearing boundary");
       finish_run();
     endtask
 
