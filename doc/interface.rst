@@ -321,9 +321,11 @@ VOQ whose condition holds.
 * SS_SAT when the age of SS is at least SAT_AGE.
 * HS_SAT when the age of HS is at least SAT_AGE.
 
-A flag is never set before the first slot in which its condition holds, and
-is set no later than D_FLAG = 6N + 80 cycles after the boundary of that slot,
-provided the VOQ stays nonempty and its stamp unchanged. Within that window
+A flag is never set before the first slot in which its condition holds. It
+is set no later than cycle B + D_FLAG, where B is the boundary cycle of that
+slot and D_FLAG = 6N + 80, provided the VOQ stays nonempty and its stamp
+unchanged. Like every state change it takes effect at the end of its cycle, so
+the sort key shows it from cycle B + D_FLAG + 1 at the latest. Within that window
 the cycle is left to the implementation, so a reference model must treat a
 flag whose condition began less than D_FLAG cycles before the state it
 samples as undecided. Flags are never set during a snapshot hold.
