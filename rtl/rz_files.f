@@ -9,6 +9,7 @@ rtl/rz_async_if.sv
 rtl/rz_event_if.sv
 rtl/rz_voq_row.sv
 rtl/rz_voq_state.sv
+rtl/rz_sort_lane.sv
 rtl/rz_weight_sorter.sv
 rtl/rz_greedy_node.sv
 rtl/rz_greedy_lane.sv

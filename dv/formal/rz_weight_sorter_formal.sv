@@ -138,6 +138,23 @@ module rz_weight_sorter_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Lane stages
+  // ---------------------------------------------------------------------------
+  logic    [N_PORTS-1:0][PORT_W-1:0] lane_insert_output;
+  rz_key_t [N_PORTS-1:0]             lane_insert_key;
+  logic    [N_PORTS-1:0][PORT_W-1:0] lane_rank_output;
+  logic    [N_PORTS-1:0][PORT_W-1:0] lane_rank_from;
+  logic    [N_PORTS-1:0][PORT_W-1:0] lane_rank_to;
+
+  for (genvar i = 0; i < N_PORTS; i++) begin : g_lane
+    assign lane_insert_output[i] = u_dut.g_lane[i].u_lane.insert_output_q;
+    assign lane_insert_key[i]    = u_dut.g_lane[i].u_lane.insert_key_q;
+    assign lane_rank_output[i]   = u_dut.g_lane[i].u_lane.rank_output_q;
+    assign lane_rank_from[i]     = u_dut.g_lane[i].u_lane.rank_from_q;
+    assign lane_rank_to[i]       = u_dut.g_lane[i].u_lane.rank_to_q;
+  end
+
+  // ---------------------------------------------------------------------------
   // List decode of the probed input
   // ---------------------------------------------------------------------------
   logic    [N_PORTS-1:0][PORT_W-1:0] list_output;
@@ -156,10 +173,10 @@ module rz_weight_sorter_formal
   assign list_rank        = list_bus.rank[probe_i];
   assign last_list_output = last_output_q[probe_i];
   assign live_key         = last_key_q[probe_i];
-  assign dirty            = u_dut.dirty_q[probe_i];
-  assign insert_valid     = u_dut.insert_valid_q[probe_i];
-  assign insert_output    = u_dut.insert_output_q[probe_i];
-  assign insert_key       = u_dut.insert_key_q[probe_i];
+  assign dirty            = u_dut.dirty[probe_i];
+  assign insert_valid     = u_dut.insert_valid[probe_i];
+  assign insert_output    = lane_insert_output[probe_i];
+  assign insert_key       = lane_insert_key[probe_i];
 
   logic names_each_once;
   logic sorted;
@@ -218,13 +235,12 @@ module rz_weight_sorter_formal
       a_clean_keys_live : assert (clean_keys_live);
       a_keys_in_window : assert (keys_in_window);
       if (list_bus.frozen) begin
-        a_frozen_stages_empty : assert (!u_dut.insert_valid_q && !u_dut.rank_valid_q);
+        a_frozen_stages_empty : assert (!u_dut.insert_valid && !u_dut.rank_valid);
       end
-      if (u_dut.rank_valid_q[probe_i]) begin
-        a_rank_stage_to :
-        assert (list_output[u_dut.rank_to_q[probe_i]] == u_dut.rank_output_q[probe_i]);
+      if (u_dut.rank_valid[probe_i]) begin
+        a_rank_stage_to : assert (list_output[lane_rank_to[probe_i]] == lane_rank_output[probe_i]);
         a_rank_stage_from :
-        assert (last_list_output[u_dut.rank_from_q[probe_i]] == u_dut.rank_output_q[probe_i]);
+        assert (last_list_output[lane_rank_from[probe_i]] == lane_rank_output[probe_i]);
       end
       if (!last_reset_q) begin
         a_rank_trails : assert (rank_trails);

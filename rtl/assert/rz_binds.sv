@@ -24,9 +24,9 @@ bind rz_weight_sorter rz_weight_sorter_checker #(
     .entry_output_i(lists.entry_output),
     .entry_key_i(lists.entry_key),
     .rank_i(lists.rank),
-    .dirty_i(dirty_q),
-    .insert_valid_i(insert_valid_q),
-    .rank_valid_i(rank_valid_q)
+    .dirty_i(dirty),
+    .insert_valid_i(insert_valid),
+    .rank_valid_i(rank_valid)
 );
 bind rz_voq_state rz_voq_state_checker #(.N_PORTS(N_PORTS)) u_voq_state_checker (.*);
 bind rz_iter_matcher rz_iter_matcher_checker #(
