@@ -90,7 +90,6 @@ module rz_top
   ) u_weight_sorter (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .cfg   (cfg_bus.unit),
       .keys  (key_bus.sorter),
       .lists (list_bus.sorter)
   );

@@ -9,12 +9,9 @@ module rz_weight_sorter
 ) (
     input logic             clk_i,
     input logic             rst_ni,
-          rz_cfg_if.unit    cfg,
           rz_key_if.sorter  keys,
           rz_list_if.sorter lists
 );
-
-  // The keys already carry the weight selection, so cfg is not read
 
   // ---------------------------------------------------------------------------
   // State

@@ -30,17 +30,8 @@ module rz_weight_sorter_formal
   // ---------------------------------------------------------------------------
   // Unit under proof
   // ---------------------------------------------------------------------------
-  rz_cfg_if cfg_bus ();
   rz_key_if #(.N_PORTS(N_PORTS)) key_bus ();
   rz_list_if #(.N_PORTS(N_PORTS)) list_bus ();
-
-  // The sorter reads no configuration
-  assign cfg_bus.cfg            = CFG_RESET;
-  assign cfg_bus.resend         = 1'b0;
-  assign cfg_bus.slot_start     = 1'b0;
-  assign cfg_bus.slot_count     = '0;
-  assign cfg_bus.frame_start    = 1'b0;
-  assign cfg_bus.apply          = 1'b0;
 
   assign key_bus.key            = key_i;
   assign key_bus.changed        = changed_i;
@@ -52,7 +43,6 @@ module rz_weight_sorter_formal
   ) u_dut (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .cfg   (cfg_bus.unit),
       .keys  (key_bus.sorter),
       .lists (list_bus.sorter)
   );

@@ -55,7 +55,6 @@ module tb_rz_weight_sorter #(
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  rz_cfg_if cfg_bus ();
   rz_key_if #(.N_PORTS(N_PORTS)) key_bus ();
   rz_list_if #(.N_PORTS(N_PORTS)) list_bus ();
 
@@ -64,7 +63,6 @@ module tb_rz_weight_sorter #(
   ) dut (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .cfg   (cfg_bus.unit),
       .keys  (key_bus.sorter),
       .lists (list_bus.sorter)
   );
@@ -550,29 +548,22 @@ module tb_rz_weight_sorter #(
     $display("tb_rz_weight_sorter: N_PORTS %0d, seed %s, %0d cycles", N_PORTS, seed_name,
              run_cycles);
 
-    cfg_bus.cfg         = CFG_RESET;
-    cfg_bus.resend      = 1'b0;
-    cfg_bus.slot_start  = 1'b0;
-    cfg_bus.slot_count  = '0;
-    cfg_bus.frame_start = 1'b0;
-    cfg_bus.apply       = 1'b0;
-
-    cycle               = 0;
-    weight_by_age       = 1'b0;
-    now_stamp           = FIRST_STAMP;
-    report_percent      = 55;
-    sweep_percent       = 25;
-    burst_percent       = 0;
-    snapshot_on_serve   = 1'b0;
-    hold_target         = BACKLOG_GOAL;
-    forced_reset        = run_cycles * 2 / 5;
-    holds               = 0;
-    floods              = 0;
-    resets              = 0;
-    idle_checks         = 0;
-    worst_drain         = 0;
-    worst_drain_goal    = 0;
-    max_backlog         = 0;
+    cycle             = 0;
+    weight_by_age     = 1'b0;
+    now_stamp         = FIRST_STAMP;
+    report_percent    = 55;
+    sweep_percent     = 25;
+    burst_percent     = 0;
+    snapshot_on_serve = 1'b0;
+    hold_target       = BACKLOG_GOAL;
+    forced_reset      = run_cycles * 2 / 5;
+    holds             = 0;
+    floods            = 0;
+    resets            = 0;
+    idle_checks       = 0;
+    worst_drain       = 0;
+    worst_drain_goal  = 0;
+    max_backlog       = 0;
     for (int b = 0; b <= N_PORTS; b++) begin
       drains_at_backlog[b] = 0;
     end
