@@ -24,6 +24,7 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
                 -CFLAGS "-O1 -fno-var-tracking" -LDFLAGS -lm
 
 .PHONY: all ci lint elab test test-unit test-top test-sw test-long coverage formal mutants \
+        mutant-proofs \
         synth synth-units pnr gate clean
 
 all: lint elab test
@@ -112,6 +113,11 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --table dv/mutants/mutants.tsv
+
+# Equivalence proofs of the waived rows at N = 4
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD)/mutant_proofs --jobs $(JOBS) \
 	  --table dv/mutants/mutants.tsv
 
 # -----------------------------------------------------------------------------

@@ -36,8 +36,9 @@ def read_waivers(path):
     return waivers
 
 
-def run_one(row, build_root):
-    work = os.path.join(build_root, f"m{int(row['id']):03d}")
+def apply_row(row, work):
+    """Copy the repository to work and apply the row there. False when the
+    row's line is gone."""
     shutil.rmtree(work, ignore_errors=True)
     for name in COPY_DIRS:
         shutil.copytree(os.path.join(ROOT, name), os.path.join(work, name),
@@ -49,12 +50,19 @@ def run_one(row, build_root):
         # Edits above the line move it; follow the text when it is unique
         matches = [k for k, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line gone"
+            return False
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
+    return True
+
+
+def run_one(row, build_root):
+    work = os.path.join(build_root, f"m{int(row['id']):03d}")
+    if not apply_row(row, work):
+        return row, "line gone"
 
     list_file = "unit_tests.txt" if row["test"].startswith("unit:") else "top_tests.txt"
     cmd = [sys.executable, os.path.join(work, "dv/scripts/run_tests.py"),
