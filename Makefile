@@ -24,6 +24,7 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 \
                 -CFLAGS "-O1 -fno-var-tracking" -LDFLAGS -lm
 
 .PHONY: all ci lint elab test test-unit test-top test-sw test-long coverage formal mutants \
+        mutant-proofs \
         synth synth-units pnr gate clean
 
 all: lint elab test
@@ -233,6 +234,11 @@ mutants: $(MUTANT_PARTS)
 
 mutant-report: $(MUTANT_RUNS)
 	$(call part,$@,$(RUN_MUTANTS) --report)
+
+# Equivalence proofs of the waived rows at N = 4
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD)/mutant_proofs --jobs $(JOBS) \
+	  --table dv/mutants/mutants.tsv
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout
