@@ -114,12 +114,12 @@ TEST_PARTS     := test-header test-model test-runs test-half-max-traces test-hal
                   test-polling
 COVERAGE_PARTS := coverage-merge
 FORMAL_PARTS   := formal-proofs
-MUTANT_PARTS   := mutant-report
+MUTANT_PARTS   := mutant-report mutant-equivalence
 CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(FORMAL_PARTS) \
                   $(MUTANT_PARTS)
 
 .PHONY: test-header test-model test-runs test-half-max-traces test-half-max-random test-polling \
-        coverage-merge formal-proofs mutant-report
+        coverage-merge formal-proofs mutant-report mutant-equivalence
 
 # With make -j the simulation builds come first, largest first, because the
 # N = 64 build and its runs are the longest chain
@@ -236,9 +236,12 @@ mutant-report: $(MUTANT_RUNS)
 	$(call part,$@,$(RUN_MUTANTS) --report)
 
 # Equivalence proofs of the waived rows at N = 4
-mutant-proofs:
-	$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD)/mutant_proofs --jobs $(JOBS) \
-	  --table dv/mutants/mutants.tsv
+mutant-proofs: mutant-equivalence
+	$(call verdicts,mutant-equivalence)
+
+mutant-equivalence:
+	$(call part,$@,$(PYTHON) dv/mutants/prove_mutants.py --build $(BUILD)/mutant_proofs \
+	  --jobs $(JOBS) --table dv/mutants/mutants.tsv)
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout
