@@ -141,8 +141,10 @@ GATE_RESETS  ?= 1 8
 GATE_DIR     := $(abspath $(BUILD))/gate
 
 # The netlist's rz_top has N_PORTS folded in, so the testbench's parameter
-# override matches nothing, and cell timing is not simulated.
-VL_GATE_FLAGS := $(VL_SIM_FLAGS) --unroll-count 8 -Wno-PINNOTFOUND -Wno-SPECIFYIGN
+# override matches nothing, and cell timing is not simulated. GATE_LEVEL drops
+# the testbench monitors that read unit interfaces inside rz_top.
+VL_GATE_FLAGS := $(VL_SIM_FLAGS) --unroll-count 8 -Wno-PINNOTFOUND -Wno-SPECIFYIGN \
+                 +define+GATE_LEVEL
 
 gate:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FAIL, FLOW_HOME is not set"; exit 1; }

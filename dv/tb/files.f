@@ -6,5 +6,6 @@ dv/tb/rz_tb_apb.sv
 dv/tb/rz_tb_line_card.sv
 dv/tb/rz_tb_fabric.sv
 dv/tb/rz_tb_checks.sv
+dv/tb/rz_tb_rematch.sv
 dv/tb/rz_tb_trace.sv
 dv/tb/tb_rz_top.sv

@@ -15,6 +15,7 @@ package rz_tb_pkg;
   localparam int SLOT_W = 17;
   localparam int CMD_TAG_W = 6;
   localparam int TAG_COUNT = 64;
+  localparam int OCC_W = 16;
   localparam int OCC_MAX = 65535;
   localparam int MIN_SLOT_LEN = 16;
   localparam int SAT_AGE = 61440;
@@ -415,6 +416,14 @@ package rz_tb_pkg;
     longint slots;
   } rematch_t;
 
+  // Release to round decision, in cycles of one slot
+  typedef struct {
+    int     input_port;
+    longint boundary_cycle;
+    longint release_cycle;
+    longint decision_cycle;
+  } decision_t;
+
   typedef struct {
     bit          write;
     logic [11:0] addr;
@@ -427,6 +436,15 @@ package rz_tb_pkg;
     request_t               requests             [MAX_PORTS] [        $];
     cell_record_t           finished_cells       [        $];
     rematch_t               rematch_samples      [        $];
+    decision_t              decision_samples     [        $];
+
+    // Releases seen by the rematch monitor
+    longint                 releases_inferred                             = 0;
+    longint                 releases_reported                             = 0;
+    longint                 releases_not_reported                         = 0;
+    longint                 releases_not_inferred                         = 0;
+    longint                 releases_undecided                            = 0;
+    longint                 locks_lost                                    = 0;
 
     // Published by the line cards for the test sequences
     int                     cells_held           [MAX_PORTS];

@@ -14,6 +14,9 @@ package rz_tb_test_pkg;
   localparam int DELAY_TAIL = 5000;
   localparam int DELAY_DRAIN_LIMIT = 20000;
 
+  // Latest asynchronous round decision, cycles after the slot boundary
+  localparam int DECISION_LIMIT = 8;
+
   // The sequences live in a class because its methods are compiled once,
   // where module tasks would be expanded at every call site.
   class rz_tb_test;
@@ -649,6 +652,54 @@ package rz_tb_test_pkg;
       figure({key, "_max_slots"}, $sformatf("%0d", values[values.size()-1]));
     endfunction
 
+    // A release in serve cycle S must see its round decided by cycle B + 8 of
+    // the same slot. Releases of the whole run count, warm-up included.
+    function void report_decision(string key);
+      longint worst_from_release;
+      longint worst_from_boundary;
+      longint late;
+      late = 0;
+      worst_from_release = -1;
+      worst_from_boundary = -1;
+      foreach (shared.decision_samples[k]) begin
+        decision_t sample;
+        sample = shared.decision_samples[k];
+        if (sample.decision_cycle - sample.release_cycle > worst_from_release)
+          worst_from_release = sample.decision_cycle - sample.release_cycle;
+        if (sample.decision_cycle - sample.boundary_cycle > worst_from_boundary)
+          worst_from_boundary = sample.decision_cycle - sample.boundary_cycle;
+        if (sample.decision_cycle - sample.boundary_cycle > DECISION_LIMIT) late++;
+      end
+      figure({key, "_decision_releases"}, $sformatf("%0d", shared.decision_samples.size()));
+      figure({key, "_decision_max_cycles"}, $sformatf("%0d", worst_from_release));
+      figure({key, "_decision_max_after_boundary"}, $sformatf("%0d", worst_from_boundary));
+      figure({key, "_decision_limit_after_boundary"}, $sformatf("%0d", DECISION_LIMIT));
+      figure({key, "_decision_late"}, $sformatf("%0d", late));
+      figure({key, "_decision_undecided"}, $sformatf("%0d", shared.releases_undecided));
+      figure({key, "_releases_inferred"}, $sformatf("%0d", shared.releases_inferred));
+      figure({key, "_releases_reported"}, $sformatf("%0d", shared.releases_reported));
+      figure({key, "_releases_not_reported"}, $sformatf("%0d", shared.releases_not_reported));
+      figure({key, "_releases_not_inferred"}, $sformatf("%0d", shared.releases_not_inferred));
+      figure({key, "_locks_lost"}, $sformatf("%0d", shared.locks_lost));
+      if (shared.decision_samples.size() == 0) $fatal(1, "%s: no timed release", key);
+      if (shared.releases_undecided > 0)
+        $fatal(
+            1,
+            "%s: %0d releases without a round decision in their slot",
+            key,
+            shared.releases_undecided
+        );
+      if (late > 0)
+        $fatal(
+            1,
+            "%s: %0d releases decided after B + %0d (latest B + %0d)",
+            key,
+            late,
+            DECISION_LIMIT,
+            worst_from_boundary
+        );
+    endfunction
+
     // -------------------------------------------------------------------------
     // Tests
     // -------------------------------------------------------------------------
@@ -1165,6 +1216,7 @@ package rz_tb_test_pkg;
       wait_slots(1500);
       shared.bound_on = 0;
       report_rematch("async_heavy_rematch", 0);
+      report_decision("async_heavy_rematch");
       finish_run();
     endtask
 
@@ -1641,6 +1693,7 @@ package rz_tb_test_pkg;
       wait_slots(2000);
       report_rematch("async_rematch", first);
       if (shared.rematch_samples.size() == first) $fatal(1, "no release-to-lock sample");
+      report_decision("async_rematch");
       finish_run();
     endtask
 

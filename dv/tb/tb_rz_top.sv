@@ -148,7 +148,7 @@ module tb_rz_top;
   end
 
   // ---------------------------------------------------------------------------
-  // Fabric driver, APB requester, checks and trace
+  // Fabric driver, APB requester, checks, monitors and trace
   // ---------------------------------------------------------------------------
   rz_tb_fabric #(
       .N_PORTS(N_PORTS)
@@ -220,6 +220,34 @@ module tb_rz_top;
       .explainable_i(explainable),
       .active_cfg_o (active_cfg)
   );
+
+  // The monitor reads the serve bus and engine link inside the block. A
+  // netlist has neither, so the gate-level build leaves the monitor out.
+`ifndef GATE_LEVEL
+  rz_tb_rematch #(
+      .N_PORTS(N_PORTS)
+  ) u_rematch (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .slot_start_i          (slot_start),
+      .active_cfg_i          (active_cfg),
+      .serve_request_i       (u_dut.serve_bus.req),
+      .serve_request_output_i(u_dut.serve_bus.req_output),
+      .serve_done_i          (u_dut.serve_bus.done),
+      .serve_granted_i       (u_dut.serve_bus.granted),
+      .serve_granted_output_i(u_dut.serve_bus.granted_output),
+      .serve_occupancy_i     (u_dut.serve_bus.occupancy),
+      .async_active_i        (u_dut.async_bus.active),
+      .load_locks_i          (u_dut.async_bus.load_locks),
+      .conn_valid_i          (u_dut.async_bus.conn_valid),
+      .conn_output_i         (u_dut.async_bus.conn_output),
+      .in_busy_i             (u_dut.async_bus.in_busy),
+      .connect_valid_i       (u_dut.async_bus.connect_valid),
+      .connect_i             (u_dut.async_bus.connect),
+      .connect_output_i      (u_dut.async_bus.connect_output),
+      .release_lock_i        (u_dut.event_bus.release_lock)
+  );
+`endif
 
   rz_tb_trace #(
       .N_PORTS(N_PORTS)
