@@ -388,34 +388,42 @@ module rz_regs
   assign counter_index = paddr_i[APB_ADDR_W-1:2] - REG_COUNTER_BASE[APB_ADDR_W-1:2];
 
   function automatic logic [31:0] cfg_word(input rz_cfg_t c, input logic [APB_ADDR_W-1:0] offset);
+    logic [31:0] word;
     unique case (offset)
-      REG_CTRL:        return 32'({c.weight, c.mode, c.enable});
-      REG_SLOT_LEN:    return 32'(c.slot_len);
-      REG_FRAME_LEN:   return 32'(c.frame_len);
-      REG_GUARD_LEN:   return 32'(c.guard_len);
-      REG_LOOKAHEAD:   return 32'(c.lookahead);
-      REG_THRESHOLD:   return 32'(c.threshold);
-      REG_SERVICE_CAP: return 32'(c.service_cap);
-      REG_AGE_LIMIT:   return 32'(c.age_limit);
-      REG_ACK_TIMEOUT: return 32'(c.ack_timeout);
-      REG_LFSR_SEED:   return c.lfsr_seed;
-      default:         return '0;
+      REG_CTRL:        word = 32'({c.weight, c.mode, c.enable});
+      REG_SLOT_LEN:    word = 32'(c.slot_len);
+      REG_FRAME_LEN:   word = 32'(c.frame_len);
+      REG_GUARD_LEN:   word = 32'(c.guard_len);
+      REG_LOOKAHEAD:   word = 32'(c.lookahead);
+      REG_THRESHOLD:   word = 32'(c.threshold);
+      REG_SERVICE_CAP: word = 32'(c.service_cap);
+      REG_AGE_LIMIT:   word = 32'(c.age_limit);
+      REG_ACK_TIMEOUT: word = 32'(c.ack_timeout);
+      REG_LFSR_SEED:   word = c.lfsr_seed;
+      default:         word = '0;
     endcase
+    return word;
   endfunction
 
   function automatic logic is_cfg(input logic [APB_ADDR_W-1:0] offset);
     return (offset == REG_CTRL) || ((offset >= REG_SLOT_LEN) && (offset <= REG_LFSR_SEED));
   endfunction
 
+  logic [31:0] shadow_word;
+  logic [31:0] active_word;
+
+  assign shadow_word = cfg_word(shadow, addr);
+  assign active_word = cfg_word(active, addr - REG_ACTIVE_OFFSET);
+
   always_comb begin
     read_data = '0;
     read_ok   = 1'b1;
     write_ok  = 1'b0;
     if (is_cfg(addr)) begin
-      read_data = cfg_word(shadow, addr);
+      read_data = shadow_word;
       write_ok  = 1'b1;
     end else if (is_cfg(addr - REG_ACTIVE_OFFSET) && (addr >= REG_ACTIVE_OFFSET)) begin
-      read_data = cfg_word(active, addr - REG_ACTIVE_OFFSET);
+      read_data = active_word;
     end else if (in_counters) begin
       read_data = counter[counter_index];
     end else begin
