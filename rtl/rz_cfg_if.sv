@@ -13,15 +13,13 @@ interface rz_cfg_if;
   logic               slot_start;
   logic [STAMP_W-1:0] slot_count;
   logic               frame_start;
-  logic               apply;
 
   modport regs (
     output cfg,
     output resend,
     input  slot_start,
     input  slot_count,
-    input  frame_start,
-    output apply
+    input  frame_start
   );
 
   modport seq (
@@ -29,15 +27,13 @@ interface rz_cfg_if;
     input  resend,
     output slot_start,
     output slot_count,
-    output frame_start,
-    input  apply
+    output frame_start
   );
 
   modport unit (
     input cfg,
     input slot_start,
     input slot_count,
-    input frame_start,
-    input apply
+    input frame_start
   );
 endinterface

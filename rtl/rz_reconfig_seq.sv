@@ -300,6 +300,6 @@ module rz_reconfig_seq
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg.apply, serve.occupancy};
+  assign unused_inputs = ^serve.occupancy;
 
 endmodule

@@ -168,7 +168,6 @@ module rz_regs
   // Apply at frame boundaries, or at once while disabled
   // ---------------------------------------------------------------------------
   logic apply_check;
-  logic apply_now;
   logic cfg_raise;
   logic cfg_error;
   logic error_reported;
@@ -179,19 +178,16 @@ module rz_regs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       active         <= CFG_RESET;
-      apply_now      <= 1'b0;
       cfg_error      <= 1'b0;
       error_reported <= 1'b0;
     end else begin
-      apply_now <= 1'b0;
       cfg_error <= 1'b0;
       if (shadow_written) begin
         error_reported <= 1'b0;
       end
       if (apply_check) begin
         if (shadow_legal) begin
-          active    <= shadow;
-          apply_now <= 1'b1;
+          active <= shadow;
         end else if (cfg_raise) begin
           cfg_error      <= 1'b1;
           error_reported <= 1'b1;
@@ -200,8 +196,7 @@ module rz_regs
     end
   end
 
-  assign cfg.cfg   = active;
-  assign cfg.apply = apply_now;
+  assign cfg.cfg = active;
 
   // ---------------------------------------------------------------------------
   // Commands

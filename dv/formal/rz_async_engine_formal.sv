@@ -45,7 +45,6 @@ module rz_async_engine_formal
   assign cfg_bus.slot_start       = slot_start_i;
   assign cfg_bus.slot_count       = '0;
   assign cfg_bus.frame_start      = 1'b0;
-  assign cfg_bus.apply            = 1'b0;
 
   assign key_bus.key              = key_i;
   assign key_bus.changed          = '0;

@@ -33,7 +33,6 @@ module rz_iter_matcher_formal
   assign cfg_bus.slot_start   = 1'b0;
   assign cfg_bus.slot_count   = '0;
   assign cfg_bus.frame_start  = 1'b0;
-  assign cfg_bus.apply        = 1'b0;
 
   assign snap_bus.snap        = snap_i;
   assign snap_bus.mode        = mode_i;

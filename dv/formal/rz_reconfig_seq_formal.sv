@@ -70,7 +70,6 @@ module rz_reconfig_seq_formal
 
   assign cfg_bus.cfg              = cfg_i;
   assign cfg_bus.resend           = resend_i;
-  assign cfg_bus.apply            = 1'b0;
 
   assign serve_bus.done           = done_i;
   assign serve_bus.granted        = granted_i;

@@ -44,7 +44,6 @@ module rz_voq_state_formal
   assign cfg_bus.slot_start   = slot_start_i;
   assign cfg_bus.slot_count   = slot_count_i;
   assign cfg_bus.frame_start  = 1'b0;
-  assign cfg_bus.apply        = 1'b0;
 
   assign serve_bus.req        = req_i;
   assign serve_bus.req_output = req_output_i;

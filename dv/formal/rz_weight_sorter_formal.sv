@@ -40,7 +40,6 @@ module rz_weight_sorter_formal
   assign cfg_bus.slot_start     = 1'b0;
   assign cfg_bus.slot_count     = '0;
   assign cfg_bus.frame_start    = 1'b0;
-  assign cfg_bus.apply          = 1'b0;
 
   assign key_bus.key            = key_i;
   assign key_bus.changed        = changed_i;

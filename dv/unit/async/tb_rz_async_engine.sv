@@ -1262,7 +1262,6 @@ module tb_rz_async_engine;
     cfg_bus.slot_start  = 1'b0;
     cfg_bus.slot_count  = '0;
     cfg_bus.frame_start = 1'b0;
-    cfg_bus.apply       = 1'b0;
 
     if (!$value$plusargs("TEST=%s", test_select)) test_select = "all";
     if (!$value$plusargs("SEED=%s", seed_select)) seed_select = "";

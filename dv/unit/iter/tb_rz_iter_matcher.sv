@@ -617,7 +617,6 @@ module tb_rz_iter_matcher;
     cfg_bus.slot_start = 1'b0;
     cfg_bus.slot_count = '0;
     cfg_bus.frame_start = 1'b0;
-    cfg_bus.apply = 1'b0;
     key_bus.changed = '0;
     key_bus.hold = 1'b0;
     key_bus.backlog_full = '0;

@@ -127,16 +127,9 @@ module tb_rz_reconfig_seq;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_active    <= CFG_RESET;
-      cfg_bus.apply <= 1'b0;
-    end else begin
-      cfg_bus.apply <= 1'b0;
-      if ((frame_start || !cfg_active.enable) && (cfg_active != cfg_shadow)) begin
-        cfg_active    <= cfg_shadow;
-        cfg_bus.apply <= 1'b1;
-      end else if (frame_start) begin
-        cfg_bus.apply <= 1'b1;
-      end
+      cfg_active <= CFG_RESET;
+    end else if ((frame_start || !cfg_active.enable) && (cfg_active != cfg_shadow)) begin
+      cfg_active <= cfg_shadow;
     end
   end
 

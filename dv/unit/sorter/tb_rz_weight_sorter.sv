@@ -555,7 +555,6 @@ module tb_rz_weight_sorter #(
     cfg_bus.slot_start  = 1'b0;
     cfg_bus.slot_count  = '0;
     cfg_bus.frame_start = 1'b0;
-    cfg_bus.apply       = 1'b0;
 
     cycle               = 0;
     weight_by_age       = 1'b0;

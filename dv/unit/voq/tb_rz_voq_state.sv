@@ -110,7 +110,6 @@ module tb_rz_voq_state
   assign cfg_bus.slot_start   = slot_start;
   assign cfg_bus.slot_count   = slot_count;
   assign cfg_bus.frame_start  = 1'b0;
-  assign cfg_bus.apply        = 1'b0;
   assign serve_bus.req        = serve_req;
   assign serve_bus.req_output = serve_output;
   assign snap_bus.snap        = snap_pulse;
