@@ -169,7 +169,6 @@ module rz_regs
   // ---------------------------------------------------------------------------
   logic apply_check;
   logic cfg_raise;
-  logic cfg_error;
   logic error_reported;
 
   assign apply_check = cfg.frame_start || (shadow_written && !active.enable);
@@ -178,10 +177,8 @@ module rz_regs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       active         <= CFG_RESET;
-      cfg_error      <= 1'b0;
       error_reported <= 1'b0;
     end else begin
-      cfg_error <= 1'b0;
       if (shadow_written) begin
         error_reported <= 1'b0;
       end
@@ -189,7 +186,6 @@ module rz_regs
         if (shadow_legal) begin
           active <= shadow;
         end else if (cfg_raise) begin
-          cfg_error      <= 1'b1;
           error_reported <= 1'b1;
         end
       end
@@ -203,25 +199,29 @@ module rz_regs
   // ---------------------------------------------------------------------------
   logic resend;
   logic clear_counters;
+  logic clear_late;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       resend         <= 1'b0;
       clear_counters <= 1'b0;
+      clear_late     <= 1'b0;
     end else begin
       resend <= write_access && (addr == REG_COMMAND) && pstrb_i[0] && pwdata_i[COMMAND_RESEND_BIT];
       clear_counters <= write_access && (addr == REG_COMMAND)
                      && pstrb_i[0] && pwdata_i[COMMAND_CLEAR_COUNTERS_BIT];
+      clear_late <= clear_counters;
     end
   end
 
   assign cfg.resend = resend;
 
   // ---------------------------------------------------------------------------
-  // Event reduction
+  // Event stage
   // ---------------------------------------------------------------------------
-  // Per-input events are reduced in a registered stage so that the counter
-  // adders see short operands. Counters therefore lag their events by one cycle.
+  // Every counted event and every error passes through this one register, so
+  // the per-input events reach the counter adders as short counts, and each
+  // error sets its ERR_STATUS bit and counts from the same staged value.
   function automatic logic [POPCOUNT_W-1:0] popcount(input logic [N_PORTS-1:0] bits);
     logic [POPCOUNT_W-1:0] sum;
     sum = '0;
@@ -231,87 +231,108 @@ module rz_regs
     return sum;
   endfunction
 
-  logic [N_PORTS-1:0]    grants;
-  logic [POPCOUNT_W-1:0] grant_count;
-  logic [POPCOUNT_W-1:0] release_count;
-  logic [POPCOUNT_W-1:0] cap_count;
-  logic [POPCOUNT_W-1:0] stale_count;
-  logic [POPCOUNT_W-1:0] underflow_count;
-  logic [POPCOUNT_W-1:0] overflow_count;
-  logic [POPCOUNT_W-1:0] bad_report_count;
-  logic [ERR_COUNT-1:0]  error_events;
+  typedef struct packed {
+    logic                  frame;
+    logic                  matching;
+    logic [POPCOUNT_W-1:0] matched_pairs;
+    logic [POPCOUNT_W-1:0] grants;
+    logic                  command;
+    logic                  ack;
+    logic [POPCOUNT_W-1:0] releases;
+    logic [POPCOUNT_W-1:0] cap_expiries;
+    logic                  late_matching;
+    logic [POPCOUNT_W-1:0] stale_grants;
+    logic [POPCOUNT_W-1:0] underflows;
+    logic [POPCOUNT_W-1:0] overflows;
+    logic [POPCOUNT_W-1:0] bad_reports;
+    logic                  late_ack;
+    logic                  ack_timeout;
+    logic                  bad_ack;
+    logic [TAG_W:0]        skipped_acks;
+    logic                  cfg;
+  } event_counts_t;
 
-  assign grants = serve.granted & {N_PORTS{serve.done}};
+  event_counts_t seen;
+  event_counts_t staged;
+
+  always_comb begin
+    seen.frame         = events.frame;
+    seen.matching      = events.matching;
+    seen.matched_pairs = events.matching ? events.matched_pairs : '0;
+    seen.grants        = popcount(serve.granted & {N_PORTS{serve.done}});
+    seen.command       = events.command;
+    seen.ack           = events.ack;
+    seen.releases      = popcount(events.release_lock);
+    seen.cap_expiries  = popcount(events.cap_expiry);
+    seen.late_matching = events.late_matching;
+    seen.stale_grants  = popcount(events.stale_grant);
+    seen.underflows    = popcount(events.underflow);
+    seen.overflows     = popcount(events.overflow);
+    seen.bad_reports   = popcount(events.bad_report);
+    seen.late_ack      = events.late_ack;
+    seen.ack_timeout   = events.ack_timeout;
+    seen.bad_ack       = events.bad_ack;
+    seen.skipped_acks  = events.skipped_acks;
+    seen.cfg           = cfg_raise;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      grant_count      <= '0;
-      release_count    <= '0;
-      cap_count        <= '0;
-      stale_count      <= '0;
-      underflow_count  <= '0;
-      overflow_count   <= '0;
-      bad_report_count <= '0;
-      error_events     <= '0;
+      staged <= '0;
     end else begin
-      grant_count                     <= popcount(grants);
-      release_count                   <= popcount(events.release_lock);
-      cap_count                       <= popcount(events.cap_expiry);
-      stale_count                     <= popcount(events.stale_grant);
-      underflow_count                 <= popcount(events.underflow);
-      overflow_count                  <= popcount(events.overflow);
-      bad_report_count                <= popcount(events.bad_report);
-
-      error_events                    <= '0;
-      error_events[ERR_UNDERFLOW]     <= |events.underflow;
-      error_events[ERR_OVERFLOW]      <= |events.overflow;
-      error_events[ERR_BAD_REPORT]    <= |events.bad_report;
-      error_events[ERR_STALE_GRANT]   <= |events.stale_grant;
-      error_events[ERR_LATE_MATCHING] <= events.late_matching;
-      error_events[ERR_LATE_ACK]      <= events.late_ack;
-      error_events[ERR_ACK_TIMEOUT]   <= events.ack_timeout;
-      error_events[ERR_BAD_ACK]       <= events.bad_ack;
-      error_events[ERR_SKIPPED_ACK]   <= events.skipped_acks != '0;
-      // Taken at the check itself, so that ERR_STATUS.CFG is set two cycles
-      // after the check like every other error
-      error_events[ERR_CFG]           <= cfg_raise;
+      staged <= seen;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
+  // FRAMES and GRANTS reach the event interface in the cycle they are seen at
+  // the ports, COMMANDS and ACKS one cycle later. The clear of COMMANDS and
+  // ACKS is therefore held one cycle longer, to drop the handshakes of the
+  // write cycle as well.
+  localparam logic [COUNTER_COUNT-1:0] LATE_AT_INTERFACE =
+      COUNTER_COUNT'((64'd1 << CNT_COMMANDS) | (64'd1 << CNT_ACKS));
+
   logic [COUNTER_COUNT-1:0][CNT_W-1:0] counter;
   logic [COUNTER_COUNT-1:0][CNT_W-1:0] increment;
+  logic [COUNTER_COUNT-1:0]            counter_clear;
 
   always_comb begin
     increment                     = '0;
-    increment[CNT_FRAMES]         = CNT_W'(events.frame);
-    increment[CNT_MATCHINGS]      = CNT_W'(events.matching);
-    increment[CNT_MATCHED_PAIRS]  = events.matching ? CNT_W'(events.matched_pairs) : '0;
-    increment[CNT_GRANTS]         = CNT_W'(grant_count);
-    increment[CNT_COMMANDS]       = CNT_W'(events.command);
-    increment[CNT_ACKS]           = CNT_W'(events.ack);
-    increment[CNT_RELEASES]       = CNT_W'(release_count);
-    increment[CNT_CAP_EXPIRIES]   = CNT_W'(cap_count);
-    increment[CNT_LATE_MATCHINGS] = CNT_W'(events.late_matching);
-    increment[CNT_STALE_GRANTS]   = CNT_W'(stale_count);
-    increment[CNT_UNDERFLOWS]     = CNT_W'(underflow_count);
-    increment[CNT_OVERFLOWS]      = CNT_W'(overflow_count);
-    increment[CNT_BAD_REPORTS]    = CNT_W'(bad_report_count);
-    increment[CNT_LATE_ACKS]      = CNT_W'(events.late_ack);
-    increment[CNT_ACK_TIMEOUTS]   = CNT_W'(events.ack_timeout);
-    increment[CNT_BAD_ACKS]       = CNT_W'(events.bad_ack);
-    increment[CNT_SKIPPED_ACKS]   = CNT_W'(events.skipped_acks);
-    increment[CNT_CFG_ERRORS]     = CNT_W'(cfg_error);
+    increment[CNT_FRAMES]         = CNT_W'(staged.frame);
+    increment[CNT_MATCHINGS]      = CNT_W'(staged.matching);
+    increment[CNT_MATCHED_PAIRS]  = CNT_W'(staged.matched_pairs);
+    increment[CNT_GRANTS]         = CNT_W'(staged.grants);
+    increment[CNT_COMMANDS]       = CNT_W'(staged.command);
+    increment[CNT_ACKS]           = CNT_W'(staged.ack);
+    increment[CNT_RELEASES]       = CNT_W'(staged.releases);
+    increment[CNT_CAP_EXPIRIES]   = CNT_W'(staged.cap_expiries);
+    increment[CNT_LATE_MATCHINGS] = CNT_W'(staged.late_matching);
+    increment[CNT_STALE_GRANTS]   = CNT_W'(staged.stale_grants);
+    increment[CNT_UNDERFLOWS]     = CNT_W'(staged.underflows);
+    increment[CNT_OVERFLOWS]      = CNT_W'(staged.overflows);
+    increment[CNT_BAD_REPORTS]    = CNT_W'(staged.bad_reports);
+    increment[CNT_LATE_ACKS]      = CNT_W'(staged.late_ack);
+    increment[CNT_ACK_TIMEOUTS]   = CNT_W'(staged.ack_timeout);
+    increment[CNT_BAD_ACKS]       = CNT_W'(staged.bad_ack);
+    increment[CNT_SKIPPED_ACKS]   = CNT_W'(staged.skipped_acks);
+    increment[CNT_CFG_ERRORS]     = CNT_W'(staged.cfg);
   end
 
+  assign counter_clear = {COUNTER_COUNT{clear_counters}}
+                       | ({COUNTER_COUNT{clear_late}} & LATE_AT_INTERFACE);
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_counters) begin
+    if (!rst_ni) begin
       counter <= '0;
     end else begin
       for (int c = 0; c < COUNTER_COUNT; c++) begin
-        counter[c] <= counter[c] + increment[c];
+        if (counter_clear[c]) begin
+          counter[c] <= '0;
+        end else begin
+          counter[c] <= counter[c] + increment[c];
+        end
       end
     end
   end
@@ -319,6 +340,7 @@ module rz_regs
   // ---------------------------------------------------------------------------
   // Error status, capture and interrupt
   // ---------------------------------------------------------------------------
+  logic [ERR_COUNT-1:0] error_events;
   logic [ERR_COUNT-1:0] err_status;
   logic [ERR_COUNT-1:0] err_irq_en;
   logic                 irq_q;
@@ -326,6 +348,20 @@ module rz_regs
   logic [   PORT_W-1:0] capture_input;
   logic [   PORT_W-1:0] capture_output;
   logic                 capture_valid;
+
+  always_comb begin
+    error_events                    = '0;
+    error_events[ERR_UNDERFLOW]     = staged.underflows != '0;
+    error_events[ERR_OVERFLOW]      = staged.overflows != '0;
+    error_events[ERR_BAD_REPORT]    = staged.bad_reports != '0;
+    error_events[ERR_STALE_GRANT]   = staged.stale_grants != '0;
+    error_events[ERR_LATE_MATCHING] = staged.late_matching;
+    error_events[ERR_LATE_ACK]      = staged.late_ack;
+    error_events[ERR_ACK_TIMEOUT]   = staged.ack_timeout;
+    error_events[ERR_BAD_ACK]       = staged.bad_ack;
+    error_events[ERR_SKIPPED_ACK]   = staged.skipped_acks != '0;
+    error_events[ERR_CFG]           = staged.cfg;
+  end
 
   always_comb begin
     err_clear = '0;

@@ -404,7 +404,7 @@ module rz_regs_formal
   always_comb begin
     if (rst_ni && !first_q) begin
       a_active_model : assert (cfg_bus.cfg == active_model_q);
-      a_cfg_error_once : assert (u_dut.cfg_error == raise_q);
+      a_cfg_error_once : assert (u_dut.error_events[ERR_CFG] == raise_q);
     end
   end
 `endif

@@ -84,7 +84,7 @@ bind rz_regs rz_regs_checker #(
     .pstrb_i(pstrb_i),
     .frame_start_i(cfg.frame_start),
     .active_i(cfg.cfg),
-    .cfg_error_i(cfg_error),
+    .cfg_error_i(error_events[ERR_CFG]),
     .error_events_i(error_events),
     .err_status_i(err_status),
     .underflow_i(events.underflow),
