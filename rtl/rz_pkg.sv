@@ -178,7 +178,17 @@ package rz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS            = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE      = 12'h100;
 
-  localparam logic [31:0] ID_VALUE = 32'h525A_0100;
+  // ID fields, release 1.0
+  localparam int ID_IDENT_LSB = 16;
+  localparam int ID_MAJOR_LSB = 8;
+  localparam int ID_MINOR_LSB = 0;
+
+  localparam logic [15:0] ID_IDENT = 16'h525A;
+  localparam logic [ 7:0] ID_MAJOR = 8'h01;
+  localparam logic [ 7:0] ID_MINOR = 8'h00;
+  localparam logic [31:0] ID_VALUE = (32'(ID_IDENT) << ID_IDENT_LSB)
+                                   | (32'(ID_MAJOR) << ID_MAJOR_LSB)
+                                   | (32'(ID_MINOR) << ID_MINOR_LSB);
 
   // CTRL fields
   localparam int CTRL_ENABLE_BIT = 0;

@@ -29,6 +29,13 @@
 /* Active copy of a shadow register */
 #define RZ_REG_ACTIVE(reg)       ((reg) + RZ_REG_ACTIVE_OFFSET)
 
+/* ID fields: identifier, version major and minor, release 1.0 */
+#define RZ_ID_IDENT_LSB          16u
+#define RZ_ID_MAJOR_LSB          8u
+#define RZ_ID_MINOR_LSB          0u
+#define RZ_ID_IDENT              0x525Au
+#define RZ_ID_MAJOR              1u
+#define RZ_ID_MINOR              0u
 #define RZ_ID_VALUE              0x525A0100u
 
 /* CTRL fields */
