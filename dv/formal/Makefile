@@ -31,6 +31,8 @@ RUNS := greedy_maximal.main \
         registers.apply \
         registers.status \
         registers.error_timing \
+        registers.response \
+        registers.counters \
         reach.sorter \
         reach.regs
 

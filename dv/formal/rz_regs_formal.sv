@@ -39,8 +39,8 @@ module rz_regs_formal
     input logic                           matching_i,
     input logic [   PORT_W:0]             matched_pairs_i,
     input logic                           late_matching_i,
-    input logic                           command_i,
-    input logic                           ack_i,
+    input logic                           command_accept_i,
+    input logic                           valid_ack_i,
     input logic                           late_ack_i,
     input logic                           ack_timeout_i,
     input logic                           bad_ack_i,
@@ -60,6 +60,21 @@ module rz_regs_formal
   logic        pready;
   logic        pslverr;
   logic        irq;
+
+  // The fabric controller registers a command handshake and a valid
+  // acknowledgment before they reach the event interface
+  logic        command_q;
+  logic        ack_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      command_q <= 1'b0;
+      ack_q     <= 1'b0;
+    end else begin
+      command_q <= command_accept_i;
+      ack_q     <= valid_ack_i;
+    end
+  end
 
   assign cfg_bus.slot_start         = slot_start_i;
   assign cfg_bus.slot_count         = slot_count_i;
@@ -81,8 +96,8 @@ module rz_regs_formal
   assign event_bus.matching         = matching_i;
   assign event_bus.matched_pairs    = matched_pairs_i;
   assign event_bus.late_matching    = late_matching_i;
-  assign event_bus.command          = command_i;
-  assign event_bus.ack              = ack_i;
+  assign event_bus.command          = command_q;
+  assign event_bus.ack              = ack_q;
   assign event_bus.late_ack         = late_ack_i;
   assign event_bus.ack_timeout      = ack_timeout_i;
   assign event_bus.bad_ack          = bad_ack_i;
@@ -369,6 +384,200 @@ module rz_regs_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Reference interrupt and underflow capture
+  // ---------------------------------------------------------------------------
+  // irq_o follows ERR_STATUS AND ERR_IRQ_EN one cycle later (section 11.4).
+  // The capture keeps the latest underflow, the lowest input of one cycle
+  // (section 4.5).
+  localparam logic [WORD_W-1:0] WORD_ERR_IRQ_EN = WORD_W'(REG_ERR_IRQ_EN >> 2);
+
+  logic [ERR_COUNT-1:0] irq_en_model_q;
+  logic                 irq_model_q;
+  logic                 underflow_found;
+  logic [   PORT_W-1:0] underflow_lowest;
+  logic                 capture_valid_q;
+  logic [   PORT_W-1:0] capture_input_q;
+  logic [   PORT_W-1:0] capture_output_q;
+
+  always_comb begin
+    underflow_found  = 1'b0;
+    underflow_lowest = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      if (underflow_i[i] && !underflow_found) begin
+        underflow_found  = 1'b1;
+        underflow_lowest = PORT_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_en_model_q   <= '0;
+      irq_model_q      <= 1'b0;
+      capture_valid_q  <= 1'b0;
+      capture_input_q  <= '0;
+      capture_output_q <= '0;
+    end else begin
+      if (write_done && (word == WORD_ERR_IRQ_EN)) begin
+        for (int b = 0; b < ERR_COUNT; b++) begin
+          if (pstrb_i[b/8]) begin
+            irq_en_model_q[b] <= pwdata_i[b];
+          end
+        end
+      end
+      irq_model_q <= |(status_model_q & irq_en_model_q);
+      if (underflow_found) begin
+        capture_valid_q  <= 1'b1;
+        capture_input_q  <= underflow_lowest;
+        capture_output_q <= underflow_output_i[underflow_lowest];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference port counters
+  // ---------------------------------------------------------------------------
+  // FRAMES, GRANTS, COMMANDS and ACKS count the events seen at the ports
+  // after the cycle of a CLEAR_COUNTERS write (section 11.5). The reference
+  // counts at once. FRAMES and GRANTS read it one cycle later through the
+  // unit's event stage, COMMANDS and ACKS two cycles later because the fabric
+  // controller's event register comes first. Every counter reads 0 from the
+  // second cycle after the write, when none of the events it may count has
+  // reached it yet.
+  localparam logic [WORD_W-1:0] WORD_COMMAND = WORD_W'(REG_COMMAND >> 2);
+  localparam int PORT_COUNTERS = 4;
+  localparam int CNT_W = 32;
+  localparam int PORT_FRAMES = 0;
+  localparam int PORT_GRANTS = 1;
+  localparam int PORT_COMMANDS = 2;
+  localparam int PORT_ACKS = 3;
+
+  logic [PORT_COUNTERS-1:0][ PORT_W:0] port_events;
+  logic [PORT_COUNTERS-1:0][ PORT_W:0] port_events_q;
+  logic [PORT_COUNTERS-1:0][ PORT_W:0] port_events_qq;
+  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_model_q;
+  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_model_prev_q;
+  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_model_prev2_q;
+  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_expected;
+  logic                                clear_write;
+  logic                                clear_write_q;
+  logic                                clear_write_qq;
+
+  assign clear_write = write_done && (word == WORD_COMMAND) && pstrb_i[0] &&
+                       pwdata_i[COMMAND_CLEAR_COUNTERS_BIT];
+
+  always_comb begin
+    port_events[PORT_FRAMES] = (PORT_W + 1)'(frame_i);
+    port_events[PORT_GRANTS] = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      port_events[PORT_GRANTS] += (PORT_W + 1)'(serve_granted_i[i] && serve_done_i);
+    end
+    port_events[PORT_COMMANDS]   = (PORT_W + 1)'(command_accept_i && rst_ni);
+    port_events[PORT_ACKS]       = (PORT_W + 1)'(valid_ack_i && rst_ni);
+
+    port_expected[PORT_FRAMES]   = port_model_prev_q[PORT_FRAMES];
+    port_expected[PORT_GRANTS]   = port_model_prev_q[PORT_GRANTS];
+    port_expected[PORT_COMMANDS] = clear_write_qq ? '0 : port_model_prev2_q[PORT_COMMANDS];
+    port_expected[PORT_ACKS]     = clear_write_qq ? '0 : port_model_prev2_q[PORT_ACKS];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      clear_write_q      <= 1'b0;
+      clear_write_qq     <= 1'b0;
+      port_events_q      <= '0;
+      port_events_qq     <= '0;
+      port_model_q       <= '0;
+      port_model_prev_q  <= '0;
+      port_model_prev2_q <= '0;
+    end else begin
+      clear_write_q      <= clear_write;
+      clear_write_qq     <= clear_write_q;
+      port_events_q      <= port_events;
+      port_events_qq     <= port_events_q;
+      port_model_prev_q  <= port_model_q;
+      port_model_prev2_q <= port_model_prev_q;
+      for (int k = 0; k < PORT_COUNTERS; k++) begin
+        port_model_q[k] <= clear_write ? '0 : port_model_q[k] + CNT_W'(port_events[k]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference APB4 response
+  // ---------------------------------------------------------------------------
+  // Register map of section 11.1. Reads of unmapped words return 0, and
+  // writes to read-only or unmapped words change nothing; both raise pslverr.
+  localparam logic [WORD_W-1:0] WORD_ID = WORD_W'(REG_ID >> 2);
+  localparam logic [WORD_W-1:0] WORD_PARAM = WORD_W'(REG_PARAM >> 2);
+  localparam logic [WORD_W-1:0] WORD_ACTIVE = WORD_W'(REG_ACTIVE_OFFSET >> 2);
+  localparam logic [WORD_W-1:0] WORD_CAPTURE = WORD_W'(REG_UNDERFLOW_CAPTURE >> 2);
+  localparam logic [WORD_W-1:0] WORD_STATUS = WORD_W'(REG_STATUS >> 2);
+  localparam logic [WORD_W-1:0] WORD_COUNTERS = WORD_W'(REG_COUNTER_BASE >> 2);
+
+  function automatic logic is_shadow(input logic [WORD_W-1:0] w);
+    return w inside {WORD_CTRL, [WORD_SLOT_LEN : WORD_LFSR_SEED]};
+  endfunction
+
+  function automatic logic [31:0] field(input rz_cfg_t c, input logic [WORD_W-1:0] w);
+    unique case (w)
+      WORD_CTRL:        field = {28'd0, c.weight, c.mode, c.enable};
+      WORD_SLOT_LEN:    field = {16'd0, c.slot_len};
+      WORD_FRAME_LEN:   field = {16'd0, c.frame_len};
+      WORD_GUARD_LEN:   field = {16'd0, c.guard_len};
+      WORD_LOOKAHEAD:   field = {16'd0, c.lookahead};
+      WORD_THRESHOLD:   field = {16'd0, c.threshold};
+      WORD_SERVICE_CAP: field = {16'd0, c.service_cap};
+      WORD_AGE_LIMIT:   field = {16'd0, c.age_limit};
+      WORD_ACK_TIMEOUT: field = {16'd0, c.ack_timeout};
+      WORD_LFSR_SEED:   field = c.lfsr_seed;
+      default:          field = '0;
+    endcase
+  endfunction
+
+  logic              read_done;
+  logic              writable;
+  logic              readable;
+  logic              read_known;
+  logic [      31:0] read_expected;
+  logic [WORD_W-1:0] active_word;
+  logic [WORD_W-1:0] counter_word;
+
+  assign read_done    = rst_ni && psel_i && penable_i && !pwrite_i;
+  assign active_word  = word - WORD_ACTIVE;
+  assign counter_word = word - WORD_COUNTERS;
+
+  always_comb begin
+    writable = is_shadow(word) || (word inside {WORD_COMMAND, WORD_ERR_STATUS, WORD_ERR_IRQ_EN});
+    readable = writable || (word inside {WORD_ID, WORD_PARAM, WORD_CAPTURE, WORD_STATUS}) ||
+               ((word >= WORD_ACTIVE) && is_shadow(active_word)) ||
+        ((word >= WORD_COUNTERS) && (counter_word < WORD_W'(COUNTER_COUNT)));
+
+    read_known = 1'b1;
+    read_expected = '0;
+    if (is_shadow(word)) begin
+      read_expected = field(shadow_model_q, word);
+    end else if ((word >= WORD_ACTIVE) && is_shadow(active_word)) begin
+      read_expected = field(active_model_q, active_word);
+    end else if ((word >= WORD_COUNTERS) && (counter_word < WORD_W'(COUNTER_COUNT))) begin
+      // Counter reads are proved with the counters
+      read_known = 1'b0;
+    end else if (word == WORD_ID) begin
+      read_expected = 32'h525A_0100;
+    end else if (word == WORD_PARAM) begin
+      read_expected = {16'd0, 4'(TAG_W), 4'(ITERATIONS), 8'(N_PORTS)};
+    end else if (word == WORD_ERR_STATUS) begin
+      read_expected = 32'(status_model_q);
+    end else if (word == WORD_ERR_IRQ_EN) begin
+      read_expected = 32'(irq_en_model_q);
+    end else if (word == WORD_CAPTURE) begin
+      read_expected = {capture_valid_q, 15'd0, 8'(capture_output_q), 8'(capture_input_q)};
+    end else if (word == WORD_STATUS) begin
+      read_expected = {31'd0, shadow_model_q != active_model_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Induction helpers
   // ---------------------------------------------------------------------------
   // Writes complete at most every second cycle. The error stage is reset
@@ -428,6 +637,70 @@ module rz_regs_formal
   end
 `endif
 
+`ifdef CHECK_RESPONSE
+  // APB4 response in reset and out of it (sections 11.1 and 12), the
+  // interrupt and the underflow capture
+  always_comb begin
+    a_ready : assert (pready);
+    if (!rst_ni) begin
+      a_reset_read : assert (prdata == '0);
+      a_reset_error : assert (!pslverr);
+      a_reset_irq : assert (!irq);
+    end else if (!first_q) begin
+      a_status_helper : assert (u_dut.err_status == status_model_q);
+      a_irq_en_model : assert (u_dut.err_irq_en == irq_en_model_q);
+      a_error : assert (pslverr == (psel_i && penable_i && (pwrite_i ? !writable : !readable)));
+      a_irq : assert (irq == irq_model_q);
+      a_capture :
+      assert ({u_dut.capture_valid, u_dut.capture_input, u_dut.capture_output} ==
+              {capture_valid_q, capture_input_q, capture_output_q});
+      if (read_done && read_known) begin
+        a_read_data : assert (prdata == read_expected);
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_COUNTERS
+  // Reference steps, as helpers
+  for (genvar k = 0; k < PORT_COUNTERS; k++) begin : g_model
+    always_comb begin
+      if (rst_ni && !first_q) begin
+        a_model_step :
+        assert (port_model_q[k] == (clear_write_q ? '0 :
+                                    port_model_prev_q[k] + CNT_W'(port_events_q[k])));
+        a_model_prev_step :
+        assert (port_model_prev_q[k] == (clear_write_qq ? '0 :
+                                         port_model_prev2_q[k] + CNT_W'(port_events_qq[k])));
+      end
+    end
+  end
+
+  // A counter counts no port event of the write cycle or before, and every
+  // later one (section 11.5)
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      a_clear_stage :
+      assert ({u_dut.clear_counters, u_dut.clear_late} == {clear_write_q, clear_write_qq});
+      a_frame_stage : assert (port_events_q[PORT_FRAMES] == (PORT_W + 1)'(u_dut.staged.frame));
+      a_grant_stage : assert (u_dut.staged.grants == port_events_q[PORT_GRANTS]);
+      a_command_stage :
+      assert (port_events_qq[PORT_COMMANDS] == (PORT_W + 1)'(u_dut.staged.command));
+      a_ack_stage : assert (port_events_qq[PORT_ACKS] == (PORT_W + 1)'(u_dut.staged.ack));
+      a_frames_count : assert (u_dut.counter[CNT_FRAMES] == port_expected[PORT_FRAMES]);
+      a_grants_count : assert (u_dut.counter[CNT_GRANTS] == port_expected[PORT_GRANTS]);
+      a_commands_count : assert (u_dut.counter[CNT_COMMANDS] == port_expected[PORT_COMMANDS]);
+      a_acks_count : assert (u_dut.counter[CNT_ACKS] == port_expected[PORT_ACKS]);
+      if (read_done && (word == WORD_COUNTERS + WORD_W'(CNT_FRAMES))) begin
+        a_frames_read : assert (prdata == port_expected[PORT_FRAMES]);
+      end
+      if (read_done && (word == WORD_COUNTERS + WORD_W'(CNT_ACKS))) begin
+        a_acks_read : assert (prdata == port_expected[PORT_ACKS]);
+      end
+    end
+  end
+`endif
+
 `ifdef CHECK_REACH
   always_comb begin
     if (rst_ni && !first_q) begin
@@ -440,6 +713,14 @@ module rz_regs_formal
       c_write_disabling_boundary :
       cover (frame_start_i && shadow_write && shadow_legal && !shadow_model_q.enable);
       c_status_cleared : cover (|(clear_bits & status_model_q & ~event_bits_q));
+      c_clear_frame_same : cover (clear_write && frame_i);
+      c_clear_frame_next : cover (clear_write_q && frame_i);
+      c_clear_command_same : cover (clear_write && command_accept_i);
+      c_clear_command_next : cover (clear_write_q && command_accept_i);
+      c_two_underflows : cover ((underflow_i & (underflow_i - 1'b1)) != '0);
+      c_irq_raised : cover (irq);
+      c_read_unmapped : cover (read_done && !readable);
+      c_write_read_only : cover (write_done && !writable);
     end
   end
 `endif

@@ -1,45 +1,131 @@
 // =============================================================================
-// rz_regs_checker.sv : shadow apply and error status assertions
+// rz_regs_checker.sv : register access, apply, error and counter assertions
 // =============================================================================
 
 module rz_regs_checker
   import rz_pkg::*;
 #(
     parameter  int N_PORTS    = 64,
+    localparam int PORT_W     = $clog2(N_PORTS),
     localparam int ITERATIONS = $clog2(N_PORTS),
-    localparam int WORD_W     = APB_ADDR_W - 2
+    localparam int WORD_W     = APB_ADDR_W - 2,
+    localparam int CNT_W      = 32
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic    [   WORD_W-1:0] word_i,
-    input logic                    psel_i,
-    input logic                    penable_i,
-    input logic                    pwrite_i,
-    input logic    [         31:0] pwdata_i,
-    input logic    [          3:0] pstrb_i,
-    input logic                    frame_start_i,
-    input rz_cfg_t                 active_i,
-    input logic                    cfg_error_i,
-    input logic    [ERR_COUNT-1:0] error_events_i,
-    input logic    [ERR_COUNT-1:0] err_status_i,
-    input logic    [  N_PORTS-1:0] underflow_i,
-    input logic    [  N_PORTS-1:0] overflow_i,
-    input logic    [  N_PORTS-1:0] bad_report_i,
-    input logic    [  N_PORTS-1:0] stale_grant_i,
-    input logic                    late_matching_i,
-    input logic                    late_ack_i,
-    input logic                    ack_timeout_i,
-    input logic                    bad_ack_i,
-    input logic    [      TAG_W:0] skipped_acks_i
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 completer
+    input logic [WORD_W-1:0] word_i,
+    input logic              psel_i,
+    input logic              penable_i,
+    input logic              pwrite_i,
+    input logic [      31:0] pwdata_i,
+    input logic [       3:0] pstrb_i,
+    input logic [      31:0] prdata_o,
+    input logic              pready_o,
+    input logic              pslverr_o,
+    input logic              irq_o,
+
+    // Configuration and commands
+    input logic    frame_start_i,
+    input rz_cfg_t shadow_i,
+    input rz_cfg_t active_i,
+    input logic    resend_i,
+
+    // Error status and capture
+    input logic [ERR_COUNT-1:0] error_events_i,
+    input logic [ERR_COUNT-1:0] err_status_i,
+    input logic [ERR_COUNT-1:0] err_irq_en_i,
+    input logic                 capture_valid_i,
+    input logic [   PORT_W-1:0] capture_input_i,
+    input logic [   PORT_W-1:0] capture_output_i,
+
+    // Counted events and counters
+    input logic [N_PORTS-1:0] grant_i,
+    input logic               command_i,
+    input logic               ack_i,
+    input logic [  CNT_W-1:0] frames_i,
+    input logic [  CNT_W-1:0] grants_i,
+    input logic [  CNT_W-1:0] commands_i,
+    input logic [  CNT_W-1:0] acks_i,
+
+    // Error events
+    input logic [N_PORTS-1:0]             underflow_i,
+    input logic [N_PORTS-1:0][PORT_W-1:0] underflow_output_i,
+    input logic [N_PORTS-1:0]             overflow_i,
+    input logic [N_PORTS-1:0]             bad_report_i,
+    input logic [N_PORTS-1:0]             stale_grant_i,
+    input logic                           late_matching_i,
+    input logic                           late_ack_i,
+    input logic                           ack_timeout_i,
+    input logic                           bad_ack_i,
+    input logic [    TAG_W:0]             skipped_acks_i
 );
 
+  localparam logic [WORD_W-1:0] WORD_ID = WORD_W'(REG_ID >> 2);
+  localparam logic [WORD_W-1:0] WORD_PARAM = WORD_W'(REG_PARAM >> 2);
   localparam logic [WORD_W-1:0] WORD_CTRL = WORD_W'(REG_CTRL >> 2);
+  localparam logic [WORD_W-1:0] WORD_COMMAND = WORD_W'(REG_COMMAND >> 2);
   localparam logic [WORD_W-1:0] WORD_SLOT_LEN = WORD_W'(REG_SLOT_LEN >> 2);
   localparam logic [WORD_W-1:0] WORD_LFSR_SEED = WORD_W'(REG_LFSR_SEED >> 2);
+  localparam logic [WORD_W-1:0] WORD_ACTIVE = WORD_W'(REG_ACTIVE_OFFSET >> 2);
   localparam logic [WORD_W-1:0] WORD_ERR_STATUS = WORD_W'(REG_ERR_STATUS >> 2);
+  localparam logic [WORD_W-1:0] WORD_ERR_IRQ_EN = WORD_W'(REG_ERR_IRQ_EN >> 2);
+  localparam logic [WORD_W-1:0] WORD_CAPTURE = WORD_W'(REG_UNDERFLOW_CAPTURE >> 2);
+  localparam logic [WORD_W-1:0] WORD_STATUS = WORD_W'(REG_STATUS >> 2);
+  localparam logic [WORD_W-1:0] WORD_COUNTERS = WORD_W'(REG_COUNTER_BASE >> 2);
 
   localparam int unsigned GREEDY_SPAN = 3 * N_PORTS + 64 + 2;
   localparam int unsigned ITER_SPAN = 7 * ITERATIONS + 6 + 2;
+
+  localparam int POPCOUNT_W = PORT_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  function automatic logic is_shadow(input logic [WORD_W-1:0] word);
+    return (word == WORD_CTRL) || ((word >= WORD_SLOT_LEN) && (word <= WORD_LFSR_SEED));
+  endfunction
+
+  function automatic logic is_active(input logic [WORD_W-1:0] word);
+    return (word >= WORD_ACTIVE) && is_shadow(word - WORD_ACTIVE);
+  endfunction
+
+  function automatic logic is_counter(input logic [WORD_W-1:0] word);
+    return (word >= WORD_COUNTERS) && (word < WORD_COUNTERS + WORD_W'(COUNTER_COUNT));
+  endfunction
+
+  function automatic logic writable(input logic [WORD_W-1:0] word);
+    return is_shadow(word) || (word == WORD_COMMAND) || (word == WORD_ERR_STATUS) ||
+        (word == WORD_ERR_IRQ_EN);
+  endfunction
+
+  function automatic logic readable(input logic [WORD_W-1:0] word);
+    return writable(word) || is_active(word) || is_counter(word) ||
+        (word inside {WORD_ID, WORD_PARAM, WORD_CAPTURE, WORD_STATUS});
+  endfunction
+
+  function automatic logic [31:0] cfg_field(input rz_cfg_t c, input logic [WORD_W-1:0] offset);
+    logic [31:0] value;
+    if (offset == WORD_CTRL) begin
+      value = 32'({c.weight, c.mode, c.enable});
+    end else if (offset == WORD_LFSR_SEED) begin
+      value = c.lfsr_seed;
+    end else begin
+      unique case (offset - WORD_SLOT_LEN)
+        WORD_W'(0): value = 32'(c.slot_len);
+        WORD_W'(1): value = 32'(c.frame_len);
+        WORD_W'(2): value = 32'(c.guard_len);
+        WORD_W'(3): value = 32'(c.lookahead);
+        WORD_W'(4): value = 32'(c.threshold);
+        WORD_W'(5): value = 32'(c.service_cap);
+        WORD_W'(6): value = 32'(c.age_limit);
+        WORD_W'(7): value = 32'(c.ack_timeout);
+        default:    value = '0;
+      endcase
+    end
+    return value;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference shadow set
@@ -107,14 +193,19 @@ module rz_regs_checker
   // verilator lint_on UNUSEDSIGNAL
 
   logic    [WORD_W-1:0] word;
+  logic                 access;
+  logic                 read_done;
   logic                 write_done;
   logic                 shadow_write;
+  logic                 command_write;
   rz_cfg_t              shadow_model_q;
 
   assign word = word_i;
-  assign write_done = psel_i && penable_i && pwrite_i;
-  assign shadow_write = write_done && (word == WORD_CTRL ||
-                                       (word >= WORD_SLOT_LEN && word <= WORD_LFSR_SEED));
+  assign access = psel_i && penable_i;
+  assign read_done = access && !pwrite_i;
+  assign write_done = access && pwrite_i;
+  assign shadow_write = write_done && is_shadow(word);
+  assign command_write = write_done && (word == WORD_COMMAND) && pstrb_i[0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -159,10 +250,17 @@ module rz_regs_checker
   end
 
   // ---------------------------------------------------------------------------
-  // Reference error status
+  // Reference error status, interrupt enable and capture
   // ---------------------------------------------------------------------------
   logic [ERR_COUNT-1:0] event_bits;
   logic [ERR_COUNT-1:0] clear_bits;
+  logic [ERR_COUNT-1:0] irq_en_model_q;
+  logic                 irq_model_q;
+  logic                 capture_found;
+  logic [   PORT_W-1:0] capture_lowest;
+  logic                 capture_valid_q;
+  logic [   PORT_W-1:0] capture_input_q;
+  logic [   PORT_W-1:0] capture_output_q;
 
   always_comb begin
     event_bits                    = '0;
@@ -185,6 +283,193 @@ module rz_regs_checker
     end
   end
 
+  // Lowest input with an underflow in this cycle
+  always_comb begin
+    capture_found  = 1'b0;
+    capture_lowest = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      if (underflow_i[i] && !capture_found) begin
+        capture_found  = 1'b1;
+        capture_lowest = PORT_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_en_model_q   <= '0;
+      irq_model_q      <= 1'b0;
+      capture_valid_q  <= 1'b0;
+      capture_input_q  <= '0;
+      capture_output_q <= '0;
+    end else begin
+      if (write_done && word == WORD_ERR_IRQ_EN) begin
+        for (int b = 0; b < ERR_COUNT; b++) begin
+          if (pstrb_i[b/8]) begin
+            irq_en_model_q[b] <= pwdata_i[b];
+          end
+        end
+      end
+      irq_model_q <= |(err_status_i & irq_en_model_q);
+      if (capture_found) begin
+        capture_valid_q  <= 1'b1;
+        capture_input_q  <= capture_lowest;
+        capture_output_q <= underflow_output_i[capture_lowest];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference port counters
+  // ---------------------------------------------------------------------------
+  // FRAMES and GRANTS events are seen at the ports in the cycle they reach
+  // this unit. COMMANDS and ACKS reach it one cycle after their handshake, so
+  // their reference takes the clear one cycle later. A counter reads the
+  // reference of the cycle before, the event stage of the unit, and reads 0
+  // from the second cycle after the clearing write.
+  typedef enum int unsigned {
+    PORT_FRAMES   = 0,
+    PORT_GRANTS   = 1,
+    PORT_COMMANDS = 2,
+    PORT_ACKS     = 3
+  } port_counter_e;
+
+  localparam int PORT_COUNTERS = 4;
+
+  logic [PORT_COUNTERS-1:0][POPCOUNT_W-1:0] port_events;
+  logic [PORT_COUNTERS-1:0][     CNT_W-1:0] port_model_q;
+  logic [PORT_COUNTERS-1:0][     CNT_W-1:0] port_model_prev_q;
+  logic [PORT_COUNTERS-1:0][     CNT_W-1:0] port_expected;
+  logic                                     clear_write;
+  logic                                     clear_write_q;
+  logic                                     clear_write_qq;
+
+  assign clear_write = command_write && pwdata_i[COMMAND_CLEAR_COUNTERS_BIT];
+
+  always_comb begin
+    port_events[PORT_FRAMES] = POPCOUNT_W'(frame_start_i);
+    port_events[PORT_GRANTS] = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      port_events[PORT_GRANTS] += POPCOUNT_W'(grant_i[i]);
+    end
+    port_events[PORT_COMMANDS]   = POPCOUNT_W'(command_i);
+    port_events[PORT_ACKS]       = POPCOUNT_W'(ack_i);
+
+    port_expected[PORT_FRAMES]   = port_model_prev_q[PORT_FRAMES];
+    port_expected[PORT_GRANTS]   = port_model_prev_q[PORT_GRANTS];
+    port_expected[PORT_COMMANDS] = clear_write_qq ? '0 : port_model_prev_q[PORT_COMMANDS];
+    port_expected[PORT_ACKS]     = clear_write_qq ? '0 : port_model_prev_q[PORT_ACKS];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      clear_write_q     <= 1'b0;
+      clear_write_qq    <= 1'b0;
+      port_model_q      <= '0;
+      port_model_prev_q <= '0;
+    end else begin
+      clear_write_q     <= clear_write;
+      clear_write_qq    <= clear_write_q;
+      port_model_prev_q <= port_model_q;
+      for (int k = 0; k < PORT_COUNTERS; k++) begin
+        if ((k < PORT_COMMANDS) ? clear_write : clear_write_q) begin
+          port_model_q[k] <= '0;
+        end else begin
+          port_model_q[k] <= port_model_q[k] + CNT_W'(port_events[k]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference read data
+  // ---------------------------------------------------------------------------
+  // Values of the register map, with the ID of release 1.0. Counters other
+  // than the four above depend on unit events and are not predicted here.
+  logic        read_known;
+  logic [31:0] read_expected;
+  logic        resend_q;
+
+  always_comb begin
+    read_known    = 1'b1;
+    read_expected = '0;
+    if (is_shadow(word)) begin
+      read_expected = cfg_field(shadow_model_q, word);
+    end else if (is_active(word)) begin
+      read_expected = cfg_field(active_model_q, word - WORD_ACTIVE);
+    end else if (word == WORD_COUNTERS + WORD_W'(CNT_FRAMES)) begin
+      read_expected = port_expected[PORT_FRAMES];
+    end else if (word == WORD_COUNTERS + WORD_W'(CNT_GRANTS)) begin
+      read_expected = port_expected[PORT_GRANTS];
+    end else if (word == WORD_COUNTERS + WORD_W'(CNT_COMMANDS)) begin
+      read_expected = port_expected[PORT_COMMANDS];
+    end else if (word == WORD_COUNTERS + WORD_W'(CNT_ACKS)) begin
+      read_expected = port_expected[PORT_ACKS];
+    end else if (is_counter(word)) begin
+      read_known = 1'b0;
+    end else begin
+      unique case (word)
+        WORD_ID:         read_expected = 32'h525A_0100;
+        WORD_PARAM:      read_expected = {16'd0, 4'(TAG_W), 4'(ITERATIONS), 8'(N_PORTS)};
+        WORD_ERR_STATUS: read_expected = 32'(err_status_i);
+        WORD_ERR_IRQ_EN: read_expected = 32'(irq_en_model_q);
+        WORD_CAPTURE: begin
+          read_expected = {
+            capture_valid_q, 15'd0, PORT_FIELD_W'(capture_output_q), PORT_FIELD_W'(capture_input_q)
+          };
+        end
+        WORD_STATUS:     read_expected = {31'd0, shadow_model_q != active_model_q};
+        default:         read_expected = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      resend_q <= 1'b0;
+    end else begin
+      resend_q <= command_write && pwdata_i[COMMAND_RESEND_BIT];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB4 response
+  // ---------------------------------------------------------------------------
+  // Section 11.1 and 12. Reset takes no access and returns 0 without error.
+  a_ready :
+  assert property (@(posedge clk_i) pready_o);
+
+  a_reset_response :
+  assert property (@(posedge clk_i) !rst_ni |-> (prdata_o == '0) && !pslverr_o);
+
+  a_error_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_done |-> pslverr_o == !writable(
+      word
+  ));
+
+  a_error_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_done |-> pslverr_o == !readable(
+      word
+  ));
+
+  a_error_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !access |-> !pslverr_o);
+
+  a_read_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_done && read_known |->
+      prdata_o == read_expected);
+
+  // Writes change only what they address: the shadow set, ERR_IRQ_EN, the
+  // W1C bits of ERR_STATUS below and the COMMAND strobes
+  a_shadow_model :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_i == shadow_model_q);
+
+  a_irq_en_model :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_irq_en_i == irq_en_model_q);
+
+  a_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resend_i == resend_q);
+
   // ---------------------------------------------------------------------------
   // Shadow apply
   // ---------------------------------------------------------------------------
@@ -192,10 +477,10 @@ module rz_regs_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_i == active_model_q);
 
   a_cfg_error_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_error_i == raise_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_events_i[ERR_CFG] == raise_q);
 
   // ---------------------------------------------------------------------------
-  // Error status
+  // Error status, interrupt and capture
   // ---------------------------------------------------------------------------
   a_error_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> error_events_i == $past(
@@ -210,5 +495,35 @@ module rz_regs_checker
   )) | $past(
       error_events_i
   )));
+
+  // irq_o follows ERR_STATUS AND ERR_IRQ_EN one cycle later and is low in reset
+  a_irq_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !irq_o);
+
+  a_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == irq_model_q);
+
+  // The latest underflow, the lowest input of one cycle, valid until reset
+  a_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (capture_valid_i == capture_valid_q) &&
+      (capture_input_i == capture_input_q) && (capture_output_i == capture_output_q));
+
+  // ---------------------------------------------------------------------------
+  // Counter clear
+  // ---------------------------------------------------------------------------
+  // Section 11.5: after CLEAR_COUNTERS, no event of the write cycle or before
+  // is counted, and every later one is
+  a_frames_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frames_i == port_expected[PORT_FRAMES]);
+
+  a_grants_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grants_i == port_expected[PORT_GRANTS]);
+
+  a_commands_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commands_i == port_expected[PORT_COMMANDS]);
+
+  a_acks_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acks_i == port_expected[PORT_ACKS]);
 
 endmodule

@@ -20,8 +20,10 @@ or the legality rules of section 11.3, the harness holds its own reference of
 that rule and does not call the unit's function for it. The key order is kept
 in rz_key_order_pkg (rtl/assert), which the sorter harness shares with the
 simulation checker. The register harness
-also keeps a reference shadow set, active set and ERR_STATUS, written from the
-register map.
+also keeps its own register map decode, a reference shadow set, active set,
+ERR_STATUS, ERR_IRQ_EN and underflow capture, and reference counts of frames,
+grants, command handshakes and valid acknowledgments, all written from the
+Interface Specification.
 
 ## 2 Running
 
@@ -56,6 +58,8 @@ induction length in cycles.
 | registers.sby | apply | rz_regs | The active set changes only when a legal shadow set is applied, from the cycle after a frame boundary or two cycles after a shadow write whose next cycle has the active ENABLE at 0, as after a write in the boundary cycle that clears ENABLE. The CFG error is raised at the first failing check after each shadow write and at no other check | 2 | bitwuzla |
 | registers.sby | error_timing | rz_regs | A failing legality check sets ERR_STATUS.CFG two cycles later (section 11.4), proved with the apply properties as helpers | 2 | bitwuzla |
 | registers.sby | status | rz_regs | Each error event of the event interface sets its ERR_STATUS bit two cycles later, and the CFG bit follows the unit's own error stage. A write to ERR_STATUS clears exactly the bits written with 1 in enabled byte lanes, unless an error sets the bit in that cycle | 2 | bitwuzla |
+| registers.sby | response | rz_regs | pready_o is always 1. In reset prdata_o is 0 and pslverr_o and irq_o are low. Out of reset pslverr_o is high exactly in the access phase of a read of an unmapped word or a write to a read-only or unmapped word, and a read returns the reference value of every register but the counters (0 for unmapped words and COMMAND). Writes change only the addressed shadow, ERR_IRQ_EN and ERR_STATUS bits. irq_o is the OR of ERR_STATUS AND ERR_IRQ_EN of the cycle before. UNDERFLOW_CAPTURE holds the latest underflow, the lowest input of its cycle, and stays valid until reset | 2 | bitwuzla |
+| registers.sby | counters | rz_regs | FRAMES, GRANTS, COMMANDS and ACKS count every event seen at the ports after the cycle of the last CLEAR_COUNTERS write and none before, read 0 from the second cycle after that write, and FRAMES and ACKS read back the same values | 2 | bitwuzla |
 
 The sorter and register properties are also written as concurrent assertions
 in rz_weight_sorter_order_checker and rz_regs_checker, which are bound into
@@ -63,6 +67,11 @@ every simulation. The stability of frozen lists and the rank inverse are the
 existing assertions a_lists_stable, a_frozen_until_release and a_rank_inverse
 of rz_weight_sorter_checker. The CFG timing of the error_timing task has no
 simulation assertion of its own, and a_error_events checks the same stage.
+The checker sees the event interface and not the ports, so its COMMANDS and
+ACKS references count the interface pulses, which come one cycle after the
+handshake, and take the clear one cycle later. The checker also predicts the
+read data of the four port counters, which the response task leaves to the
+counters task.
 
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
@@ -92,6 +101,7 @@ numbers refer to the Interface Specification.
 | rz_weight_sorter_formal | Unsaturated stamps lie in one window of 2^16 slots, whose position is free but fixed for the trace | 5.2, 5.4 |
 | rz_regs_formal | An APB access phase follows a setup phase, so writes complete at most every second cycle | 11.1 |
 | rz_regs_formal | Frame boundaries occur only while the active ENABLE is 1 | 3.1 |
+| rz_regs_formal | Command handshakes and valid acknowledgments reach the event interface one cycle later, through a harness register that stands for the event register of rz_fabric_ctrl | |
 
 The matcher latency rule of section 11.3 is not assumed, because matchings may
 arrive at any time in the sequencer harness. The cover run of the sequencer
@@ -114,8 +124,11 @@ when it decides that a port changed.
 
 The sorter proof fixes the stamp window for a whole trace, so a window that
 moves while stale keys wait in the list is not covered. The register harness
-does not prove the counters, the read data, pslverr_o, irq_o or the underflow
-capture. The D_FLAG deadline of section 5.4 has no proof.
+proves the clear rule for the four counters whose events are seen at the
+ports. The increments of the other counters are not proved, and neither are
+their read values. The one-cycle lag of the command and acknowledgment events
+is a property of rz_fabric_ctrl that no proof or assertion checks today. The
+D_FLAG deadline of section 5.4 has no proof.
 
 A bounded search of 8 cycles in error_timing once found ERR_STATUS.CFG set
 three cycles after its check. The configuration error now enters the error
