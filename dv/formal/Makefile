@@ -35,6 +35,8 @@ RUNS := greedy_maximal.main \
         registers.apply \
         registers.status \
         registers.error_timing \
+        registers.response \
+        registers.counters \
         reach.sorter \
         reach.regs
 
