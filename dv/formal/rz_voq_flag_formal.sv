@@ -164,7 +164,6 @@ module rz_voq_flag_formal
   assign cfg_bus.slot_start   = slot_start;
   assign cfg_bus.slot_count   = slot_count_q;
   assign cfg_bus.frame_start  = slot_start && frame_cycle_q == '0;
-  assign cfg_bus.apply        = 1'b0;
 
   assign serve_bus.req        = serve_req;
   assign serve_bus.req_output = serve_output;
