@@ -17,7 +17,7 @@ finding, and the specification carries the result.
 The findings of both reviews are listed in the following table with the test
 or run that covers each. Severity is high where the case loses cells, starves
 a queue or stops the switch, and medium where it breaks a budget or wastes
-fabric time. Rows D1 to D4 come from a later reading of the RTL and from the
+fabric time. Rows D1 to D9 come from a later reading of the RTL and from the
 register proofs, and were reviewed the same way.
 
 .. list-table::
@@ -121,7 +121,7 @@ register proofs, and were reviewed the same way.
      - The rematch figure is release to decision of the released input's
        first round, within 8 cycles. The release-to-lock distribution in slots
        is reported beside it.
-     - Unit test async_all (decision by B + 8); top test async_heavy prints the release-to-lock distribution
+     - Unit test async_all (decision by B + 8); top tests async_heavy and target_async_rematch time every release against its round's decision and print the release-to-lock distribution
    * - R12
      - About three million cells at N 64 and 195,000 at N 16, too many to
        route whole.
@@ -222,3 +222,43 @@ register proofs, and were reviewed the same way.
      - The configuration error enters the error status without the extra
        register stage.
      - Register proof registers.error_timing
+   * - D5
+     - Greedy mode, every VOQ of one input falls due as a freeze starts, and
+       CTRL.WEIGHT changes at the next frame boundary. The sweep waited for
+       the sorter to reinsert all N entries, which the D_FLAG budget did not
+       count.
+     - Medium
+     - A sweep visit waits for a full backlog only when it moves a key, and
+       not at all for 2N + 2 cycles after a weight change, whose next greedy
+       snapshot is skipped.
+     - Unit test voq_flag_deadline; top tests flag_deadline and flag_deadline_hold; proof flag_deadline
+   * - D6
+     - Greedy frames only just longer than G_BOUND, with every VOQ of an input
+       falling due at once. Two snapshot freezes fit in one D_FLAG window, and
+       flag visits wait for a backlog that a frozen list does not drain, so a
+       flag could be set late.
+     - Medium
+     - The flag window is lengthened by D_SNAP for every counted snapshot
+       after the first, and section 14.1 gives D for such short frames. No
+       design change could meet the old window there.
+     - Proof flag_deadline (three frame lengths); assertion a_flag_deadline in every test; top test flag_deadline_short
+   * - D7
+     - A CLEAR_COUNTERS write completing in the cycle before a frame boundary.
+       The clear wiped the counter in the cycle after the write, so the frame
+       start of that cycle was lost from FRAMES.
+     - Medium
+     - Every event passes one registered stage, and the clear covers exactly
+       the events up to the cycle of the write (section 11.5).
+     - Top test clear_counters_event; proof registers.counters
+   * - D8
+     - ERR_STATUS.CFG and CFG_ERRORS were set from two registers, one cycle
+       apart.
+     - Low
+     - Both take the one staged configuration error.
+     - Top test cfg_error_count; proof registers.apply
+   * - D9
+     - The configuration interface carried an apply strobe that no unit read,
+       and the weight sorter had a configuration port that it did not read.
+     - Low
+     - Both are removed.
+     - Lint of every build; sorter unit tests

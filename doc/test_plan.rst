@@ -21,7 +21,7 @@ List                   Contents                                            Targe
 =====================  ==================================================  =============
 unit_tests.txt         Unit testbenches at N = 16 and N = 4                make test
 top_tests.txt          Top-level tests at N = 16 and N = 64                make test
-long_tests.txt         Unit testbenches at N = 64                          make test-long
+long_tests.txt         Unit testbenches and top flag_deadline at N = 64    make test-long
 =====================  ==================================================  =============
 
 2 Features and Tests
@@ -47,8 +47,11 @@ only at N = 64, which is not instrumented (section 4.1).
      - Unit voq_corner_cases, voq_random_traffic; top err_reports, and top
        err_stale_grant at N = 64
      - c_underflow, c_overflow, c_stale_grant, c_bad_report
-   * - Sweep, urgent and saturated flags
-     - Unit voq_sweep_bound, voq_saturation; top greedy_age
+   * - Sweep, urgent and saturated flags, and the flag deadline
+     - Unit voq_sweep_bound, voq_saturation, voq_flag_deadline; top
+       greedy_age, flag_deadline, flag_deadline_hold, flag_deadline_short;
+       assertion a_flag_deadline and the top flag monitor's hold check in
+       every test
      - c_urgent_key, c_saturated_key
    * - Incremental sort, backlog limit and drain
      - Unit sorter_granite, sorter_harbor, sorter_meadow; top greedy_age
@@ -69,6 +72,10 @@ only at N = 64, which is not instrumented (section 4.1).
      - Unit async_all; top async_heavy, async_mean_delay
      - c_async_entry, c_async_release, c_async_kept_connection,
        c_async_reservation, c_async_cap_expiry
+   * - Asynchronous release to round decision by cycle B + 8
+     - Unit async_all; top async_heavy, target_async_rematch (release
+       monitor)
+     - c_async_release
    * - Partial reconfiguration, command backpressure and tag window
      - Unit seq_all; top fabric_not_ready
      - c_partial_command, c_cmd_stalled, c_cmd_window_full
@@ -88,8 +95,16 @@ only at N = 64, which is not instrumented (section 4.1).
      - Unit seq_all; top mode_switch
      - c_mode_switch
    * - Registers, legality checks and interrupt
-     - Top illegal_cfg, err_reports
+     - Top illegal_cfg, err_reports, regs_access, write_at_disable,
+       cfg_error_count, reset_first_access
      - None defined for the register unit
+   * - Underflow capture and the counter clear boundary
+     - Top underflow_two_inputs, clear_counters_event
+     - None defined for the register unit
+   * - Wait bound of section 14 in each mode under saturated load
+     - Top wait_bound_greedy, wait_bound_iter, wait_bound_async, and the
+       per-cell check of every top test that enables it
+     - None
 
 3 Cover Points
 ==============
@@ -195,8 +210,7 @@ rz_greedy_lane.sv          Constant function rank_bit_masks                     
 rz_greedy_matcher.sv       Constant function output_bit_masks                     3
 rz_iter_matcher.sv         Constant function tree_levels                          2
 rz_iter_matcher.sv         Leaf and level padding loops for N not a power of 4    2
-rz_weight_sorter.sv        Odd tally width for N not a power of two               1
-rz_regs.sv                 Case arms of cfg_word that hold only a return          11
+rz_sort_lane.sv            Odd tally width for N not a power of two               1
 =========================  =====================================================  ======
 
 4.4 Results
