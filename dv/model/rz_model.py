@@ -8,7 +8,8 @@ reports, fabric ready and acknowledgments) and predicts every slot boundary,
 grant, fabric command, resynchronization change, register read and interrupt
 change. A VOQ flag whose condition began less than D_FLAG cycles before a
 decision samples it may or may not be set, so a decision can have several
-outcomes. The model then carries one candidate state per outcome and drops a
+outcomes. Each greedy snapshot after the first that falls in a flag's window
+lengthens it by D_SNAP. The model then carries one candidate state per outcome and drops a
 candidate as soon as an observed output contradicts it. A mismatch is an
 output that no candidate explains.
 
@@ -67,7 +68,13 @@ Where the specification leaves a point open, the model reads it as follows.
   checked at once.
 * rep_resync_o may rise anywhere from the first reset cycle to the first
   cycle after reset.
-* A greedy snapshot that is taken sees fully sorted keys."""
+* A greedy snapshot that is taken sees fully sorted keys.
+* A greedy snapshot counts for a flag window when its serve cycle lies from
+  G_BOUND + 8 cycles before the boundary that began the condition to the
+  cycle before the one in which the flag is set, so a snapshot that samples
+  the flag does not lengthen its own window. A flag still clear when its
+  window, as lengthened so far, has run out is late, even if a later
+  snapshot would lengthen the window again."""
 
 import heapq
 from bisect import bisect_right
@@ -229,6 +236,10 @@ def d_flag(n_ports):
 
 def g_bound(n_ports):
     return 3 * n_ports + 64
+
+
+def d_snap(n_ports):
+    return g_bound(n_ports) + 16
 
 
 def i_bound(iterations):
@@ -1154,6 +1165,50 @@ class Log:
 
 
 # -----------------------------------------------------------------------------
+# Flag window
+# -----------------------------------------------------------------------------
+
+
+class FlagWindow:
+    """Latest setting of a VOQ flag (section 5.4).
+
+    A flag whose condition began at boundary cycle b must be set by the first
+    cycle t with t - b >= D_FLAG + D_SNAP x (n - 1), where n counts the greedy
+    snapshots taken from b - G_BOUND - 8 up to cycle t - 1."""
+
+    def __init__(self, n):
+        self.d_flag = d_flag(n)
+        self.d_snap = d_snap(n)
+        self.reach = g_bound(n) + 8
+        self.snapshots = np.zeros(0, dtype=np.int64)
+
+    def add_snapshot(self, cycle):
+        self.snapshots = np.append(self.snapshots, np.int64(cycle))
+
+    def due(self, begin, cycle=None):
+        """Deadline of each begin cycle, exact up to the given cycle."""
+        begin = np.asarray(begin, dtype=np.int64)
+        due = begin + self.d_flag
+        if self.snapshots.size < 2:
+            return due
+        low = np.searchsorted(self.snapshots, begin - self.reach, side="left")
+        live = np.ones(due.shape, dtype=bool) if cycle is None else due <= cycle
+        while live.any():
+            high = np.searchsorted(self.snapshots, due, side="left")
+            longer = begin + self.d_flag + self.d_snap * np.maximum(high - low - 1, 0)
+            grown = live & (longer > due)
+            if not grown.any():
+                break
+            due = np.where(grown, longer, due)
+            live = grown if cycle is None else due <= cycle
+        return due
+
+    def settled(self, begin, cycle):
+        """True where a flag must be set in the state at the end of cycle."""
+        return cycle >= self.due(begin, cycle)
+
+
+# -----------------------------------------------------------------------------
 # VOQ state
 # -----------------------------------------------------------------------------
 
@@ -1248,7 +1303,7 @@ class Voqs:
         began = start <= slot
         if began.any():
             begin_cycle = boundaries[np.clip(start[began], 0, None)]
-            state[began] = np.where(cycle - begin_cycle >= window, F_SET, F_UNDECIDED)
+            state[began] = np.where(window.settled(begin_cycle, cycle), F_SET, F_UNDECIDED)
         return state
 
     def urgent_states(self, cycle, slot, age_limit, change_slot, boundaries, window):
@@ -1420,7 +1475,6 @@ class Model:
         self.trace = trace
         self.n = trace.n_ports
         self.iterations = iterations_for(self.n)
-        self.window = d_flag(self.n)
         self.observe = observe
         self.max_branches = max_branches
         self.max_outcomes = max_outcomes
@@ -1465,6 +1519,7 @@ class Model:
     def _fresh(self):
         n = self.n
         self.voqs = Voqs(n)
+        self.window = FlagWindow(n)
         self.branches = [Branch(n)]
         self.shadow = Config()
         self.active = Config()
@@ -2208,6 +2263,8 @@ class Model:
         self.snapshot_mode = mode
         self._decision(c, outcomes_all, any_undecided, lambda branch, pairs: setattr(
             branch, "match", pairs))
+        if mode == MODE_GREEDY:
+            self.window.add_snapshot(c)
 
     def _solve(self, mode, keys, options, busy_in, busy_out, rotation, lfsr, guide, limit=None):
         limit = limit or self.max_outcomes

@@ -10,6 +10,7 @@ import random
 import sys
 from itertools import product
 
+import numpy as np
 import pytest
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -993,6 +994,96 @@ def test_iterative_snapshot_has_no_hold():
     # output 0 as the command shows
     model = rm.Model(parse_lines(sorted_lines(hold_lines(119, ctrl=0x3)))).run()
     assert model.passed(), [str(m) for m in model.mismatches]
+
+
+# -----------------------------------------------------------------------------
+# Flag window lengthened by greedy snapshots
+# -----------------------------------------------------------------------------
+
+
+def test_flag_window_example_of_wait_bound():
+    # N = 4, T = 16, m = 5, K = 8: D_FLAG = 104, D_SNAP = 92, snapshots 128
+    # cycles apart. The first one counts at G_BOUND + 8 = 84 cycles before the
+    # boundary, so the window grows twice to 288 cycles, and section 14.1
+    # gives E = 2 and D = ceil(288 / 16) + 1 = 19 slots
+    window = rm.FlagWindow(4)
+    for cycle in range(1000, 2000, 128):
+        window.add_snapshot(cycle)
+    assert int(window.due([1084])[0]) == 1084 + 288
+    assert (288 + 15) // 16 + 1 == 19
+    assert list(window.settled(np.array([1084]), 1084 + 287)) == [False]
+    assert list(window.settled(np.array([1084]), 1084 + 288)) == [True]
+    # one cycle later the snapshot of cycle 1000 is out of reach, and the
+    # one of cycle 1128 alone lengthens nothing
+    assert int(window.due([1085])[0]) == 1085 + 104
+
+
+def test_flag_window_counts_snapshots_before_the_setting():
+    window = rm.FlagWindow(4)
+    window.add_snapshot(990)
+    window.add_snapshot(1104)
+    # a snapshot in the last cycle of the window samples the flag set
+    assert int(window.due([1000])[0]) == 1104
+    window = rm.FlagWindow(4)
+    window.add_snapshot(990)
+    window.add_snapshot(1103)
+    assert int(window.due([1000])[0]) == 1000 + 104 + 92
+    # without snapshots, or with one, the window is D_FLAG
+    assert int(rm.FlagWindow(4).due([1000])[0]) == 1104
+
+
+def short_frame_lines(applied):
+    """Greedy frames of K = 8 slots with m = 5, 128 cycles, at N = 4.
+
+    (0,1) holds 200 cells from slot 4. The snapshot of slot 7 (cycle 118)
+    connects input 0 to output 1 at slot 12, the command goes out at slot 13,
+    and input 0 is served from slot 14. (0,0) gets one cell in cycle 130 of
+    slot 7, so with AGE_LIMIT = 5 its URGENT condition begins at the boundary
+    of slot 12, cycle 197. While (0,0) is not urgent, input 0 keeps offering
+    the longer (0,1), whose serve renews its stamp in every slot. Once (0,0)
+    is urgent it wins output 0, the map changes at the next frame boundary
+    and the change goes out one slot later.
+
+    The greedy snapshots are taken in cycles 118, 246, 374 and 502. From
+    G_BOUND + 8 = 84 cycles before the boundary, the window of (0,0) counts
+    the snapshots of cycles 118 and 246 by cycle 301, which makes it 196
+    cycles long, and then that of cycle 374, which makes it 288. The flag
+    must be set by cycle 485. The trace shows the map change at the boundary
+    of slot applied, or none."""
+    lines = preamble(4, age_limit=5, ctrl=0x1)
+    lines += [rep(70, 0, rm.KIND_ARRIVAL, 1, 200), rep(130, 0, rm.KIND_ARRIVAL, 0, 1),
+              "ACK 220 1"]
+    last = 37
+    for slot in range(last + 1):
+        lines.append(f"SLOT {boundary(slot)} {slot} {int(slot >= 4 and slot % 8 == 4)}")
+    lines += [f"RESYNC {11 + i} {i} 0" for i in range(4)]
+    lines += [f"CMDV {boundary(2)} 0", f"CMD {boundary(2)} 0 0xf 0xf -",
+              f"CMDV {boundary(13)} 1", f"CMD {boundary(13)} 1 0x1 0x2 0:1"]
+    for slot in range(14, last + 1 if applied is None else applied):
+        lines.append(f"GRANT {boundary(slot) + 2} 0 1")
+    if applied is not None:
+        lines += [f"CMDV {boundary(applied + 1)} 2",
+                  f"CMD {boundary(applied + 1)} 2 0x1 0x3 0:0"]
+    return lines + [f"END {boundary(last) + 4}"]
+
+
+def test_flag_set_inside_lengthened_window_is_accepted():
+    # The snapshot of cycle 374 samples the flag clear 177 cycles after its
+    # boundary, past D_FLAG = 104 but inside the lengthened window, and that
+    # of cycle 502 sees it set
+    model = rm.Model(parse_lines(sorted_lines(short_frame_lines(36)))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+    assert model.stats["overflows"] == 0
+    assert model.stats["undecided_decisions"] == 2
+
+
+def test_flag_set_after_lengthened_window_is_refused():
+    # Still clear at the snapshot of cycle 502, 17 cycles past the window:
+    # the model expects (0,0) to win output 0, so input 0 is busy from the
+    # boundary of slot 36 and its grant there has no candidate
+    model = rm.Model(parse_lines(sorted_lines(short_frame_lines(None)))).run()
+    assert not model.passed()
+    assert (model.mismatches[0].cycle, model.mismatches[0].kind) == (boundary(36) + 2, "GRANT")
 
 
 def test_underflow_capture_keeps_lowest_input_of_a_cycle():

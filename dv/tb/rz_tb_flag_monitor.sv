@@ -21,6 +21,8 @@ module rz_tb_flag_monitor
     input logic [N_PORTS-1:0][  PORT_W-1:0] grant_port_i,
     input logic                             slot_start_i,
     input logic [ SLOT_W-1:0]               slot_count_i,
+    input logic                             frame_start_i,
+    input cfg_t                             active_cfg_i,
 
     // Key bus between the VOQ state and the sorter
     input rz_pkg::rz_key_t [N_PORTS-1:0][N_PORTS-1:0] key_i,
@@ -31,16 +33,18 @@ module rz_tb_flag_monitor
   timeunit 1ns; timeprecision 100ps;
 
   localparam int STAMP_MASK = (1 << SLOT_W) - 1;
+  localparam int SNAP_REACH = g_bound(N_PORTS) + 8;
 
   // ---------------------------------------------------------------------------
   // VOQ state rebuilt from the ports
   // ---------------------------------------------------------------------------
-  int                                occupancy   [N_PORTS][N_PORTS];
-  int                                serve_stamp [N_PORTS][N_PORTS];
-  int                                head_stamp  [N_PORTS][N_PORTS];
-  flag_state_e                       state       [N_PORTS][N_PORTS] [FLAG_COUNT];
-  longint                            since       [N_PORTS][N_PORTS] [FLAG_COUNT];
-  bit                                late_noted  [N_PORTS][N_PORTS] [FLAG_COUNT];
+  int                                occupancy      [N_PORTS] [N_PORTS];
+  int                                serve_stamp    [N_PORTS] [N_PORTS];
+  int                                head_stamp     [N_PORTS] [N_PORTS];
+  flag_state_e                       state          [N_PORTS] [N_PORTS] [FLAG_COUNT];
+  longint                            since          [N_PORTS] [N_PORTS] [FLAG_COUNT];
+  longint                            due            [N_PORTS] [N_PORTS] [FLAG_COUNT];
+  bit                                late_noted     [N_PORTS] [N_PORTS] [FLAG_COUNT];
 
   // Reports of the cycle before, applied once its serve is known
   bit                                held_valid;
@@ -52,6 +56,13 @@ module rz_tb_flag_monitor
   int                                slot_now;
   bit                                slot_known;
   bit                                tracking;
+
+  // Greedy snapshots since reset, by serve cycle
+  longint                            snapshots      [      $];
+  bit                                frame_known;
+  int                                frame_slot;
+  logic                              last_weight;
+  bit                                weight_changed;
 
   rz_tb_flag_log                     log;
 
@@ -70,6 +81,7 @@ module rz_tb_flag_monitor
   function automatic void clear_flag(int i, int j, int flag);
     state[i][j][flag] = FLAG_CLEAR;
     since[i][j][flag] = -1;
+    due[i][j][flag] = -1;
     late_noted[i][j][flag] = 0;
   endfunction
 
@@ -82,6 +94,11 @@ module rz_tb_flag_monitor
     for (int i = 0; i < N_PORTS; i++) for (int j = 0; j < N_PORTS; j++) clear_voq(i, j);
     held_valid = 0;
     slot_known = 0;
+    snapshots.delete();
+    frame_known = 0;
+    frame_slot = 0;
+    last_weight = 1'b0;
+    weight_changed = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -142,6 +159,60 @@ module rz_tb_flag_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Flag window
+  // ---------------------------------------------------------------------------
+  // The snapshot slot f = K - m of an enabled greedy frame takes its snapshot
+  // in the serve cycle, unless the active weight changed since the previous
+  // snapshot slot of a frame mode. The configuration is read one slot or more
+  // after the frame boundary that applied it.
+  function automatic void track_snapshots(longint cycle);
+    bit frame_mode;
+    if (active_cfg_i.weight !== last_weight) weight_changed = 1;
+    last_weight = active_cfg_i.weight;
+    if (slot_start_i !== 1'b1) return;
+    if (frame_start_i === 1'b1) begin
+      frame_known = 1;
+      frame_slot  = 0;
+      return;
+    end
+    if (!frame_known) return;
+    frame_slot++;
+    frame_mode = active_cfg_i.mode == 2'(MODE_GREEDY) || active_cfg_i.mode == 2'(MODE_ITERATIVE);
+    if (!active_cfg_i.enable || !frame_mode) return;
+    if (frame_slot != int'(active_cfg_i.frame_len) - int'(active_cfg_i.lookahead)) return;
+    if (active_cfg_i.mode == 2'(MODE_GREEDY) && !weight_changed) begin
+      snapshots.push_back(cycle + 1);
+      log.snapshots_seen++;
+    end
+    weight_changed = 0;
+  endfunction
+
+  function automatic int snapshots_between(longint from_cycle, longint to_cycle);
+    int count;
+    count = 0;
+    foreach (snapshots[k]) count += int'(snapshots[k] >= from_cycle && snapshots[k] < to_cycle);
+    return count;
+  endfunction
+
+  function automatic longint window_for(int counted);
+    return longint'(log.d_flag) + longint'(log.d_snap) * longint'((counted > 1) ? counted - 1 : 0);
+  endfunction
+
+  // Latest setting of a flag whose condition began in cycle since, as far as
+  // the snapshots seen so far decide it. A snapshot counts from SNAP_REACH
+  // cycles before the boundary until the cycle before the setting.
+  function automatic longint flag_due(longint since);
+    longint due_cycle;
+    longint next_due;
+    due_cycle = since + longint'(log.d_flag);
+    forever begin
+      next_due = since + window_for(snapshots_between(since - SNAP_REACH, due_cycle));
+      if (next_due <= due_cycle) return due_cycle;
+      due_cycle = next_due;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Key comparison
   // ---------------------------------------------------------------------------
   // The key of cycle c shows the state after the updates of cycle c - 1, so a
@@ -171,8 +242,12 @@ module rz_tb_flag_monitor
             i,
             j
         );
-      if (state[i][j][flag] == FLAG_PENDING)
-        log.record(flag, set_cycle - since[i][j][flag], i, j, since[i][j][flag]);
+      if (state[i][j][flag] == FLAG_PENDING) begin
+        int counted;
+        counted = snapshots_between(since[i][j][flag] - SNAP_REACH, set_cycle);
+        log.record(flag, set_cycle - since[i][j][flag], window_for(counted), counted, i, j,
+                   since[i][j][flag]);
+      end
       state[i][j][flag] = FLAG_SET;
       return;
     end
@@ -189,9 +264,12 @@ module rz_tb_flag_monitor
           j
       );
       FLAG_PENDING: begin
-        if (set_cycle - since[i][j][flag] >= log.d_flag && !late_noted[i][j][flag]) begin
-          late_noted[i][j][flag] = 1;
-          log.note_late(flag, i, j, since[i][j][flag], cycle);
+        if (set_cycle >= due[i][j][flag] && !late_noted[i][j][flag]) begin
+          due[i][j][flag] = flag_due(since[i][j][flag]);
+          if (set_cycle >= due[i][j][flag]) begin
+            late_noted[i][j][flag] = 1;
+            log.note_late(flag, i, j, since[i][j][flag], cycle);
+          end
         end
       end
       default: ;
@@ -225,17 +303,23 @@ module rz_tb_flag_monitor
 
   // Flags whose condition starts with the slot that begins in this cycle
   function automatic void open_windows(longint cycle, int slot);
+    int urgent_opened;
     for (int i = 0; i < N_PORTS; i++) begin
+      urgent_opened = 0;
       for (int j = 0; j < N_PORTS; j++) begin
         if (occupancy[i][j] == 0) continue;
         for (int f = 0; f < FLAG_COUNT; f++) begin
           if (state[i][j][f] != FLAG_CLEAR || !condition(i, j, f, slot)) continue;
           state[i][j][f] = FLAG_PENDING;
           since[i][j][f] = cycle;
+          due[i][j][f] = cycle + longint'(log.d_flag);
           late_noted[i][j][f] = 0;
           log.opened[f]++;
+          urgent_opened += int'(f == FLAG_URGENT);
         end
       end
+      if (cycle == log.mark_cycle && urgent_opened > log.due_together)
+        log.due_together = urgent_opened;
     end
   endfunction
 
@@ -274,6 +358,7 @@ module rz_tb_flag_monitor
       if (held_valid) apply_cycle(grant_valid_i);
       slot_before = slot_now;
       if (slot_known) compare_keys(cycle, slot_before);
+      track_snapshots(cycle);
       if (slot_start_i === 1'b1) begin
         slot_now = int'(slot_count_i);
         slot_known = 1;
@@ -313,6 +398,8 @@ bind tb_rz_top rz_tb_flag_monitor #(
     .grant_port_i  (grant_port),
     .slot_start_i  (slot_start),
     .slot_count_i  (slot_count),
+    .frame_start_i (frame_start),
+    .active_cfg_i  (active_cfg),
     .key_i         (u_dut.key_bus.key),
     .hold_i        (u_dut.key_bus.hold),
     .backlog_full_i(u_dut.key_bus.backlog_full)

@@ -35,39 +35,61 @@ package rz_tb_flag_test_pkg;
     endcase
   endfunction
 
+  // Lengthening of the flag window per further greedy snapshot
+  function automatic int d_snap(int n_ports);
+    return g_bound(n_ports) + 16;
+  endfunction
+
   // Shared with the flag monitor, which fills it every cycle while on is set
   class rz_tb_flag_log;
     bit     on;
     int     age_limit;
     int     d_flag;
+    int     d_snap;
     longint boundary_cycle;
     int     slot_number;
 
     // Flags open at one chosen cycle, and the sorter state inside a window
     longint mark_cycle;
     int     open_at_mark;
+    int     due_together;
     bit     window_on;
     longint window_cycles;
     longint hold_cycles;
     longint all_full_cycles;
     longint any_full_cycles;
 
-    longint opened          [FLAG_COUNT];
-    longint measured        [FLAG_COUNT];
-    longint late            [FLAG_COUNT];
-    longint unobserved      [FLAG_COUNT];
-    longint worst_delay     [FLAG_COUNT];
-    string  worst_where     [FLAG_COUNT];
-    string  late_notes      [         $];
+    longint opened            [FLAG_COUNT];
+    longint measured          [FLAG_COUNT];
+    longint late              [FLAG_COUNT];
+    longint unobserved        [FLAG_COUNT];
+    longint worst_delay       [FLAG_COUNT];
+    longint worst_allowed     [FLAG_COUNT];
+    string  worst_where       [FLAG_COUNT];
+    string  late_notes        [         $];
+
+    // Flag windows against the greedy snapshots inside them
+    longint snapshots_seen;
+    longint beyond_d_flag;
+    int     most_counted;
+    longint least_slack;
+    string  least_slack_where;
 
     function new();
       on = 0;
       age_limit = 4096;
       d_flag = 0;
+      d_snap = 0;
       boundary_cycle = -1;
       slot_number = 0;
       mark_cycle = -1;
       open_at_mark = -1;
+      due_together = 0;
+      snapshots_seen = 0;
+      beyond_d_flag = 0;
+      most_counted = 0;
+      least_slack = -1;
+      least_slack_where = "none";
       window_on = 0;
       window_cycles = 0;
       hold_cycles = 0;
@@ -79,16 +101,30 @@ package rz_tb_flag_test_pkg;
         late[f] = 0;
         unobserved[f] = 0;
         worst_delay[f] = -1;
+        worst_allowed[f] = -1;
         worst_where[f] = "none";
       end
     endfunction
 
-    function void record(int flag, longint delay, int input_port, int output_port, longint since);
+    // Allowed is the window of the flag with the snapshots counted up to its
+    // setting
+    function void record(int flag, longint delay, longint allowed, int counted, int input_port,
+                         int output_port, longint since);
+      string where;
+      where =
+          $sformatf("VOQ (%0d,%0d) from the boundary in cycle %0d", input_port, output_port, since);
       measured[flag]++;
+      if (delay > d_flag) beyond_d_flag++;
+      if (counted > most_counted) most_counted = counted;
       if (delay > worst_delay[flag]) begin
-        worst_delay[flag] = delay;
-        worst_where[flag] = $sformatf("VOQ (%0d,%0d) from the boundary in cycle %0d", input_port,
-                                      output_port, since);
+        worst_delay[flag]   = delay;
+        worst_allowed[flag] = allowed;
+        worst_where[flag]   = where;
+      end
+      if (least_slack_where == "none" || allowed - delay < least_slack) begin
+        least_slack = allowed - delay;
+        least_slack_where =
+            $sformatf("%s of %s, %0d of %0d cycles", flag_name(flag), where, delay, allowed);
       end
     endfunction
 
@@ -137,12 +173,13 @@ package rz_tb_flag_test_pkg;
 
     virtual task run_test();
       case (test_name)
-        "flag_deadline":      test_flag_deadline(0);
-        "flag_deadline_hold": test_flag_deadline(1);
-        "wait_bound_greedy":  test_wait_bound(MODE_GREEDY);
-        "wait_bound_iter":    test_wait_bound(MODE_ITERATIVE);
-        "wait_bound_async":   test_wait_bound(MODE_ASYNC);
-        default:              super.run_test();
+        "flag_deadline":       test_flag_deadline(0);
+        "flag_deadline_hold":  test_flag_deadline(1);
+        "flag_deadline_short": test_flag_deadline_short();
+        "wait_bound_greedy":   test_wait_bound(MODE_GREEDY);
+        "wait_bound_iter":     test_wait_bound(MODE_ITERATIVE);
+        "wait_bound_async":    test_wait_bound(MODE_ASYNC);
+        default:               super.run_test();
       endcase
     endtask
 
@@ -248,6 +285,7 @@ package rz_tb_flag_test_pkg;
       flags.on = 1;
       flags.age_limit = int'(cfg.age_limit);
       flags.d_flag = d_flag(n_ports);
+      flags.d_snap = d_snap(n_ports);
       bring_up();
       program_config(cfg);
       fabric_in_time(0);
@@ -317,7 +355,7 @@ package rz_tb_flag_test_pkg;
       if (flags.late_total() > 0) begin
         foreach (flags.late_notes[k]) $display("late flag: %s", flags.late_notes[k]);
         write_results();
-        $fatal(1, "%0d flags set later than D_FLAG = %0d cycles", flags.late_total(), flags.d_flag);
+        $fatal(1, "%0d flags set later than their windows", flags.late_total());
       end
       flags.on = 0;
       finish_run();
@@ -331,6 +369,8 @@ package rz_tb_flag_test_pkg;
         figure($sformatf("%s_%s_timed", key, flag_name(f)), $sformatf("%0d", flags.measured[f]));
         figure($sformatf("%s_%s_worst_delay_cycles", key, flag_name(f)), $sformatf(
                "%0d", flags.worst_delay[f]));
+        figure($sformatf("%s_%s_window_of_worst_cycles", key, flag_name(f)), $sformatf(
+               "%0d", flags.worst_allowed[f]));
         result($sformatf("%s_%s_worst_at", key, flag_name(f)), flags.worst_where[f]);
         result($sformatf("%s_%s_unobserved", key, flag_name(f)), $sformatf(
                "%0d", flags.unobserved[f]));
@@ -338,6 +378,11 @@ package rz_tb_flag_test_pkg;
       end
       figure({key, "_worst_delay_cycles"}, $sformatf("%0d", worst));
       figure({key, "_d_flag_cycles"}, $sformatf("%0d", flags.d_flag));
+      figure({key, "_greedy_snapshots"}, $sformatf("%0d", flags.snapshots_seen));
+      figure({key, "_most_snapshots_in_window"}, $sformatf("%0d", flags.most_counted));
+      figure({key, "_timed_beyond_d_flag"}, $sformatf("%0d", flags.beyond_d_flag));
+      figure({key, "_least_slack_cycles"}, $sformatf("%0d", flags.least_slack));
+      result({key, "_least_slack_at"}, flags.least_slack_where);
       figure({key, "_age_limit_slots"}, $sformatf("%0d", flags.age_limit));
       figure({key, "_open_at_target"}, $sformatf("%0d", flags.open_at_mark));
       result({key, "_load_cycles"}, $sformatf("%0d", flags.window_cycles));
@@ -345,6 +390,127 @@ package rz_tb_flag_test_pkg;
       result({key, "_all_inputs_full_cycles"}, $sformatf("%0d", flags.all_full_cycles));
       result({key, "_any_input_full_cycles"}, $sformatf("%0d", flags.any_full_cycles));
     endfunction
+
+    // -------------------------------------------------------------------------
+    // Flag deadline at the shortest greedy frames
+    // -------------------------------------------------------------------------
+    // Slot length whose legal greedy frame is the shortest in cycles, with the
+    // smallest lookahead and K = m + 1
+    function int shortest_frame_slot_len();
+      int best_len;
+      int best_cycles;
+      int cycles;
+      best_len = MIN_SLOT_LEN;
+      best_cycles = -1;
+      for (int t = MIN_SLOT_LEN; t <= g_bound(n_ports) + 2; t++) begin
+        cycles = (min_lookahead(MODE_GREEDY, t) + 1) * t;
+        if (best_cycles < 0 || cycles < best_cycles) begin
+          best_cycles = cycles;
+          best_len = t;
+        end
+      end
+      return best_len;
+    endfunction
+
+    // Every VOQ of the even inputs is filled in one slot just after the
+    // snapshot slot, so that all URGENT conditions of such an input begin at
+    // one boundary, before any of these VOQs can be served. A greedy snapshot
+    // follows every K x SLOT_LEN cycles, less than D_FLAG + G_BOUND + 8, so
+    // each window counts two snapshots or more. Every input reports at the
+    // highest rate from just before the due slot to D_FLAG after it, and the
+    // run lasts past the longest lengthened window of the interface
+    // specification (section 14.1). The flag monitor holds every flag to its
+    // own lengthened window.
+    task test_flag_deadline_short();
+      cfg_t   cfg;
+      int     slot_len;
+      int     lookahead;
+      int     frame_len;
+      int     frame_cycles;
+      int     reach_slots;
+      int     extra;
+      int     longest;
+      int     fill_cells;
+      longint first_abs;
+      longint first_cycle;
+      longint fill_abs;
+      longint due_abs;
+      longint load_from;
+      longint load_to;
+      longint end_abs;
+
+      slot_len = shortest_frame_slot_len();
+      lookahead = min_lookahead(MODE_GREEDY, slot_len);
+      frame_len = lookahead + 1;
+      frame_cycles = frame_len * slot_len;
+      if (frame_cycles >= d_flag(n_ports) + g_bound(n_ports) + 8)
+        $fatal(1, "frame of %0d cycles lengthens no flag window", frame_cycles);
+      extra = ceil_div(d_flag(n_ports) + g_bound(n_ports) + 8 - frame_cycles,
+                       frame_cycles - d_snap(n_ports));
+      longest = d_flag(n_ports) + extra * d_snap(n_ports);
+      reach_slots = ceil_div(d_flag(n_ports), slot_len);
+      fill_cells = 64;
+
+      cfg = make_config(MODE_GREEDY, WEIGHT_LENGTH, slot_len, frame_len, 1, lookahead);
+      cfg.age_limit = 16'(frame_len);
+
+      flags.on = 1;
+      flags.age_limit = int'(cfg.age_limit);
+      flags.d_flag = d_flag(n_ports);
+      flags.d_snap = d_snap(n_ports);
+      bring_up();
+      program_config(cfg);
+      fabric_in_time(0);
+      enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+      wait_frame();
+      first_abs = shared.last_frame_abs;
+      first_cycle = shared.last_frame_cycle;
+
+      // The snapshot slot is f = 1, and its matching is applied two frames
+      // after the fill, later than the due slot
+      fill_abs = first_abs + 2;
+      due_abs = fill_abs + cfg.age_limit;
+      load_from = due_abs - 2;
+      load_to = due_abs + reach_slots + 4;
+      end_abs = due_abs + ceil_div(longest, slot_len) + 2;
+      flags.mark_cycle = first_cycle + (due_abs - first_abs) * longint'(slot_len);
+
+      while (shared.abs_slot < end_abs) begin
+        wait_boundary();
+        if (shared.last_boundary != first_cycle +
+            (shared.abs_slot - first_abs) * longint'(slot_len))
+          $fatal(1, "slot boundary off the fixed slot length");
+        if (shared.abs_slot == fill_abs) begin
+          for (int i = 0; i < n_ports; i += 2) begin
+            for (int j = 0; j < n_ports; j++) preload(i, j, fill_cells);
+          end
+        end
+        flags.window_on = shared.abs_slot >= load_from && shared.abs_slot < load_to;
+        if (flags.window_on) keep_reports_flowing(0);
+      end
+      flags.window_on = 0;
+      report_flags("flag_short");
+      figure("flag_short_slot_len", $sformatf("%0d", slot_len));
+      figure("flag_short_frame_len", $sformatf("%0d", frame_len));
+      figure("flag_short_lookahead", $sformatf("%0d", lookahead));
+      figure("flag_short_d_snap_cycles", $sformatf("%0d", flags.d_snap));
+      figure("flag_short_longest_window_cycles", $sformatf("%0d", longest));
+      figure("flag_short_due_together", $sformatf("%0d", flags.due_together));
+
+      // The stimulus reached what it aims at
+      if (flags.measured[FLAG_URGENT] == 0) $fatal(1, "no URGENT flag was timed");
+      if (flags.due_together < n_ports)
+        $fatal(1, "at most %0d VOQs of one input fell due at the due boundary", flags.due_together);
+      if (flags.most_counted < 2) $fatal(1, "no timed flag window held two greedy snapshots");
+
+      if (flags.late_total() > 0) begin
+        foreach (flags.late_notes[k]) $display("late flag: %s", flags.late_notes[k]);
+        write_results();
+        $fatal(1, "%0d flags set later than their lengthened windows", flags.late_total());
+      end
+      flags.on = 0;
+      finish_run();
+    endtask
 
     // -------------------------------------------------------------------------
     // Wait bound
