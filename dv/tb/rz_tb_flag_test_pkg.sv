@@ -35,10 +35,6 @@ package rz_tb_flag_test_pkg;
     endcase
   endfunction
 
-  // Lengthening of the flag window per further greedy snapshot
-  function automatic int d_snap(int n_ports);
-    return g_bound(n_ports) + 16;
-  endfunction
 
   // Shared with the flag monitor, which fills it every cycle while on is set
   class rz_tb_flag_log;

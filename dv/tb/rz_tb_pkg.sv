@@ -242,6 +242,28 @@ package rz_tb_pkg;
     return 6 * n_ports + 80;
   endfunction
 
+  // Lengthening of the flag window per further greedy snapshot
+  function automatic int d_snap(int n_ports);
+    return g_bound(n_ports) + 16;
+  endfunction
+
+  // Latest delay of a flag in slots, with the lengthened windows of short
+  // greedy frames
+  function automatic longint flag_delay_slots(cfg_t cfg, int n_ports);
+    longint t;
+    longint frame;
+    longint reach;
+    longint extra;
+    t     = longint'(cfg.slot_len);
+    frame = longint'(cfg.frame_len) * t;
+    reach = longint'(d_flag(n_ports) + g_bound(n_ports) + 8);
+    extra = 0;
+    if (int'(cfg.mode) == MODE_GREEDY && frame < reach) begin
+      extra = ceil_div(reach - frame, frame - longint'(d_snap(n_ports)));
+    end
+    return ceil_div(longint'(d_flag(n_ports)) + extra * longint'(d_snap(n_ports)), t) + 1;
+  endfunction
+
   // Legality rules of the shadow set
   function automatic bit cfg_legal(cfg_t cfg, int n_ports);
     int k;
@@ -281,7 +303,7 @@ package rz_tb_pkg;
     l   = longint'(cfg.guard_len);
     m   = longint'(cfg.lookahead);
     cap = longint'(cfg.service_cap);
-    d   = longint'(ceil_div(d_flag(n_ports), longint'(cfg.slot_len))) + 1;
+    d   = flag_delay_slots(cfg, n_ports);
     case (int'(cfg.mode))
       MODE_GREEDY: begin
         episode = longint'(cfg.age_limit) + d + (2 * n_ports - 1) * k + m + k;
