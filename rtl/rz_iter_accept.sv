@@ -8,7 +8,8 @@ module rz_iter_accept
     parameter  int N_PORTS = 64,
     parameter  int RADIX_W = 2,
     localparam int PORT_W  = $clog2(N_PORTS),
-    localparam int LEVELS  = (PORT_W + RADIX_W - 1) / RADIX_W
+    localparam int LEVELS  = (PORT_W + RADIX_W - 1) / RADIX_W,
+    localparam int FIELDS  = (N_PORTS < RAND_FIELDS) ? N_PORTS : RAND_FIELDS
 ) (
     input logic clk_i,
 
@@ -16,9 +17,9 @@ module rz_iter_accept
     input logic [LEVELS-1:0] load_i,
 
     // Grants to this input, one slot per output
-    input rz_key_t [N_PORTS-1:0] key_i,
-    input logic    [N_PORTS-1:0] grant_i,
-    input logic    [ LFSR_W-1:0] random_i,
+    input rz_key_t [N_PORTS-1:0]             key_i,
+    input logic    [N_PORTS-1:0]             grant_i,
+    input logic    [ FIELDS-1:0][RAND_W-1:0] random_i,
 
     // Accepted output
     output logic [N_PORTS-1:0] accept_o,
@@ -32,7 +33,7 @@ module rz_iter_accept
   logic [N_PORTS-1:0][RAND_W-1:0] random;
 
   for (genvar slot = 0; slot < N_PORTS; slot++) begin : g_slot
-    assign random[slot] = random_i[RAND_W*(slot%RAND_FIELDS)+:RAND_W];
+    assign random[slot] = random_i[slot%FIELDS];
   end
 
   // ---------------------------------------------------------------------------

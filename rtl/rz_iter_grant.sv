@@ -7,7 +7,8 @@ module rz_iter_grant
 #(
     parameter  int N_PORTS = 64,
     parameter  int RADIX_W = 2,
-    localparam int LEVELS  = ($clog2(N_PORTS) + RADIX_W - 1) / RADIX_W
+    localparam int LEVELS  = ($clog2(N_PORTS) + RADIX_W - 1) / RADIX_W,
+    localparam int FIELDS  = (N_PORTS < RAND_FIELDS) ? N_PORTS : RAND_FIELDS
 ) (
     input logic clk_i,
 
@@ -15,10 +16,10 @@ module rz_iter_grant
     input logic [LEVELS-1:0] load_i,
 
     // Requests, one slot per input
-    input rz_key_t [N_PORTS-1:0] key_i,
-    input logic    [N_PORTS-1:0] in_free_i,
-    input logic                  out_free_i,
-    input logic    [ LFSR_W-1:0] random_i,
+    input rz_key_t [N_PORTS-1:0]             key_i,
+    input logic    [N_PORTS-1:0]             in_free_i,
+    input logic                              out_free_i,
+    input logic    [ FIELDS-1:0][RAND_W-1:0] random_i,
 
     // One-hot grant over the inputs
     output logic [N_PORTS-1:0] grant_o
@@ -32,7 +33,7 @@ module rz_iter_grant
 
   for (genvar slot = 0; slot < N_PORTS; slot++) begin : g_slot
     assign request[slot] = key_i[slot].nonempty && in_free_i[slot] && out_free_i;
-    assign random[slot]  = random_i[RAND_W*(slot%RAND_FIELDS)+:RAND_W];
+    assign random[slot]  = random_i[slot%FIELDS];
   end
 
   // ---------------------------------------------------------------------------

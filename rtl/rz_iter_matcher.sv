@@ -147,11 +147,13 @@ module rz_iter_matcher
   // ---------------------------------------------------------------------------
   // Pair (i, j) draws random field (i + j) mod 8 in both steps. Each port gets
   // the LFSR state rotated by its own index, so that its selection reads field
-  // (slot mod 8) with fixed wiring.
-  logic [N_PORTS-1:0][LFSR_W-1:0] random_word;
+  // (slot mod 8) with fixed wiring. Below eight ports only N fields are read.
+  localparam int FIELDS = (N_PORTS < RAND_FIELDS) ? N_PORTS : RAND_FIELDS;
+
+  logic [N_PORTS-1:0][FIELDS-1:0][RAND_W-1:0] random_word;
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_random
-    assign random_word[port] = LFSR_W'({lfsr_q, lfsr_q} >> (RAND_W * (port % RAND_FIELDS)));
+    assign random_word[port] = (FIELDS * RAND_W)'({lfsr_q, lfsr_q} >> (RAND_W * (port % RAND_FIELDS)));
   end
 
   // ---------------------------------------------------------------------------
