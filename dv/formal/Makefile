@@ -25,12 +25,18 @@ RUNS := greedy_maximal.main \
         progress.seq \
         seq_guard.main \
         voq_grant.main \
+        flag_deadline.shortest \
+        flag_deadline.short \
+        flag_deadline.long \
+        reach.flag \
         reach.async \
         reach.iter \
         reach.voq \
         registers.apply \
         registers.status \
         registers.error_timing \
+        registers.response \
+        registers.counters \
         reach.sorter \
         reach.regs
 
@@ -43,9 +49,12 @@ KNOWN :=
 # -----------------------------------------------------------------------------
 .PHONY: all runs check clean $(RUNS) $(KNOWN)
 
+# Under the jobserver of a calling make the runs take its slots
+PARALLEL := $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+
 all:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -j$(JOBS) runs
+	@$(MAKE) --no-print-directory $(PARALLEL) runs
 	@$(MAKE) --no-print-directory check
 
 runs: $(RUNS) $(KNOWN)

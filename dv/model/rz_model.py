@@ -8,7 +8,8 @@ reports, fabric ready and acknowledgments) and predicts every slot boundary,
 grant, fabric command, resynchronization change, register read and interrupt
 change. A VOQ flag whose condition began less than D_FLAG cycles before a
 decision samples it may or may not be set, so a decision can have several
-outcomes. The model then carries one candidate state per outcome and drops a
+outcomes. Each greedy snapshot after the first that falls in a flag's window
+lengthens it by D_SNAP. The model then carries one candidate state per outcome and drops a
 candidate as soon as an observed output contradicts it. A mismatch is an
 output that no candidate explains.
 
@@ -18,8 +19,10 @@ only when one records a subset of the other's flags. In asynchronous mode an
 URGENT flag of row i steers only the request of input i, so the inputs are
 searched one by one, combined only where they can meet at a free output, and
 a refused input keeps its possible pointers as alternatives inside one
-candidate. An asynchronous round is also held against the map of the command
-presented two boundaries later, which carries its connection requests.
+candidate. A frame snapshot samples every flag, so it first splits such a
+candidate by the flags that its alternatives assumed set. An asynchronous
+round is also held against the map of the command presented two boundaries
+later, which carries its connection requests.
 
 The number of candidates and of outcomes per decision is limited, and past
 the limit the first ones are kept. A candidate that survives to the end of
@@ -42,7 +45,9 @@ Where the specification leaves a point open, the model reads it as follows.
 * A refused urgent request leaves the input pointer at the requested output.
 * The stale-grant margin counts grants whose grant_valid_o cycle lies from
   the report's first tvalid cycle to the cycle before its acceptance.
-* UNDERFLOW_CAPTURE holds the latest underflow.
+* A snapshot hold follows a greedy snapshot that is taken, not one that is
+  skipped. Only its first cycle, S + 1, is certain, so a report accepted in
+  that cycle fails. Its end depends on the sorter and is not checked.
 * An error or counter event reaches its register within READ_LATENCY cycles;
   a read or an irq_o change is accepted against any value in that window.
 * Every event counts once: two inputs in error in one cycle count twice, and
@@ -63,7 +68,17 @@ Where the specification leaves a point open, the model reads it as follows.
   checked at once.
 * rep_resync_o may rise anywhere from the first reset cycle to the first
   cycle after reset.
-* A greedy snapshot that is taken sees fully sorted keys."""
+* A greedy snapshot that is taken sees fully sorted keys.
+* A flag is set in cycle B + D_FLAG at the latest, B being the boundary of
+  the first slot in which its condition holds, and takes effect at the end
+  of that cycle like a report. A decision that samples the state at the end
+  of cycle c therefore sees the flag set when c - B >= D_FLAG.
+* A greedy snapshot counts for a flag window when its serve cycle lies from
+  G_BOUND + 8 cycles before the boundary that began the condition to the
+  cycle before the one in which the flag is set, so a snapshot that samples
+  the flag does not lengthen its own window. A flag still clear when its
+  window, as lengthened so far, has run out is late, even if a later
+  snapshot would lengthen the window again."""
 
 import heapq
 from bisect import bisect_right
@@ -205,6 +220,9 @@ ERR_COUNTER = {
     ERR_CFG: CNT_CFG_ERRORS,
 }
 
+# Counters of events seen at the ports, whose clear boundary is exact (11.5)
+PORT_COUNTERS = (CNT_FRAMES, CNT_GRANTS, CNT_COMMANDS, CNT_ACKS)
+
 # fabric-side events depend on the candidate state
 BRANCH_ERRORS = (ERR_LATE_ACK, ERR_ACK_TIMEOUT, ERR_BAD_ACK, ERR_SKIPPED_ACK)
 BRANCH_COUNTERS = (CNT_MATCHINGS, CNT_MATCHED_PAIRS, CNT_COMMANDS, CNT_ACKS, CNT_RELEASES,
@@ -222,6 +240,10 @@ def d_flag(n_ports):
 
 def g_bound(n_ports):
     return 3 * n_ports + 64
+
+
+def d_snap(n_ports):
+    return g_bound(n_ports) + 16
 
 
 def i_bound(iterations):
@@ -1147,6 +1169,50 @@ class Log:
 
 
 # -----------------------------------------------------------------------------
+# Flag window
+# -----------------------------------------------------------------------------
+
+
+class FlagWindow:
+    """Latest setting of a VOQ flag (section 5.4).
+
+    A flag whose condition began at boundary cycle b must be set by the first
+    cycle t with t - b >= D_FLAG + D_SNAP x (n - 1), where n counts the greedy
+    snapshots taken from b - G_BOUND - 8 up to cycle t - 1."""
+
+    def __init__(self, n):
+        self.d_flag = d_flag(n)
+        self.d_snap = d_snap(n)
+        self.reach = g_bound(n) + 8
+        self.snapshots = np.zeros(0, dtype=np.int64)
+
+    def add_snapshot(self, cycle):
+        self.snapshots = np.append(self.snapshots, np.int64(cycle))
+
+    def due(self, begin, cycle=None):
+        """Deadline of each begin cycle, exact up to the given cycle."""
+        begin = np.asarray(begin, dtype=np.int64)
+        due = begin + self.d_flag
+        if self.snapshots.size < 2:
+            return due
+        low = np.searchsorted(self.snapshots, begin - self.reach, side="left")
+        live = np.ones(due.shape, dtype=bool) if cycle is None else due <= cycle
+        while live.any():
+            high = np.searchsorted(self.snapshots, due, side="left")
+            longer = begin + self.d_flag + self.d_snap * np.maximum(high - low - 1, 0)
+            grown = live & (longer > due)
+            if not grown.any():
+                break
+            due = np.where(grown, longer, due)
+            live = grown if cycle is None else due <= cycle
+        return due
+
+    def settled(self, begin, cycle):
+        """True where a flag must be set in the state at the end of cycle."""
+        return cycle >= self.due(begin, cycle)
+
+
+# -----------------------------------------------------------------------------
 # VOQ state
 # -----------------------------------------------------------------------------
 
@@ -1237,11 +1303,14 @@ class Voqs:
 
     @staticmethod
     def _window(start, cycle, slot, boundaries, window):
+        # A flag whose condition begins at the boundary in cycle B is set in
+        # cycle B + D_FLAG at the latest, so the key shows it from
+        # B + D_FLAG + 1. The state at the end of cycle B + D_FLAG holds it.
         state = np.zeros(start.shape, dtype=np.int8)
         began = start <= slot
         if began.any():
             begin_cycle = boundaries[np.clip(start[began], 0, None)]
-            state[began] = np.where(cycle - begin_cycle >= window, F_SET, F_UNDECIDED)
+            state[began] = np.where(window.settled(begin_cycle, cycle), F_SET, F_UNDECIDED)
         return state
 
     def urgent_states(self, cycle, slot, age_limit, change_slot, boundaries, window):
@@ -1413,7 +1482,6 @@ class Model:
         self.trace = trace
         self.n = trace.n_ports
         self.iterations = iterations_for(self.n)
-        self.window = d_flag(self.n)
         self.observe = observe
         self.max_branches = max_branches
         self.max_outcomes = max_outcomes
@@ -1458,6 +1526,7 @@ class Model:
     def _fresh(self):
         n = self.n
         self.voqs = Voqs(n)
+        self.window = FlagWindow(n)
         self.branches = [Branch(n)]
         self.shadow = Config()
         self.active = Config()
@@ -1492,6 +1561,7 @@ class Model:
         self.cfg_written = False
         self.served = {}
         self.max_check = None
+        self.hold_cycle = None
 
     def reset(self, cycle):
         lines = (self.shadow_line, self.active_line, self.irq_en_line)
@@ -1645,6 +1715,8 @@ class Model:
                 self._ack_timeout(branch, c)
 
         serve = c == self.next_serve
+        if c == self.hold_cycle:
+            self._check_hold(c, kinds.get("REP", ()))
         self._reports(c, kinds.get("REP", ()), serve)
         if serve:
             self.next_serve = None
@@ -2031,6 +2103,13 @@ class Model:
         else:
             self.voqs.head(v, value, self.slot)
 
+    def _check_hold(self, c, reports):
+        # The greedy hold starts in cycle S + 1 and blocks every input (7.1)
+        self.compared["HOLD"] = self.compared.get("HOLD", 0) + 1
+        for event in reports:
+            self._mismatch(c, "REP", "no report accepted in cycle S + 1 of the snapshot hold",
+                           event.line)
+
     def _serve(self, c):
         n = self.n
         occ = self.voqs.occ
@@ -2058,7 +2137,7 @@ class Model:
             self.predicted.append((grant_cycle, "GRANT", i, j))
             self.voqs.serve(i * n + j, self.slot, grant_cycle)
         if served:
-            self.log.add(c, CNT_GRANTS, len(served))
+            self.log.add(grant_cycle, CNT_GRANTS, len(served))
         self.served = dict(served)
 
     @staticmethod
@@ -2092,11 +2171,50 @@ class Model:
                 result[v] = F_SET
         return result
 
+    def _split_alternatives(self, c):
+        """Gives every set of URGENT flags that pointer alternatives assumed
+        set a candidate of its own.
+
+        An input's possible pointers from asynchronous mode sit inside one
+        candidate, each with the flags its path assumed set. A frame snapshot
+        samples every flag, and a flag set on the path of a pointer is still
+        set there, so each candidate assumes the flags of its pointers."""
+        if not any(branch.arb.alts for branch in self.branches):
+            return
+        voqs = self.voqs
+        urgent = voqs.urgent_states(c, self.slot, self.active.age_limit, self.age_change_slot,
+                                    self.boundaries, self.window)
+        children = []
+        for branch in self.branches:
+            choices = []
+            for i, alternatives in sorted(branch.arb.alts.items()):
+                groups = {}
+                for pointer, ones in alternatives:
+                    live = frozenset(item for item in ones if voqs.ss_epoch[item[0]] == item[2]
+                                     and urgent[item[0]] != F_SET)
+                    groups.setdefault(live, []).append((pointer, ones))
+                choices.append([(i, live, kept) for live, kept in groups.items()])
+            combos = list(product(*choices))
+            for combo in combos:
+                child = branch.copy() if len(combos) > 1 else branch
+                for i, live, kept in combo:
+                    if len(kept) == 1:
+                        del child.arb.alts[i]
+                        child.arb.in_ptr[i] = kept[0][0]
+                    else:
+                        child.arb.alts[i] = _canonical(kept)
+                    self._assume(child, live)
+                children.append(child)
+        self._set_branches(children, c)
+
     def _snapshot(self, c, mode):
         n = self.n
         voqs = self.voqs
         cfg = self.active
         t = self.slot
+        self._split_alternatives(c)
+        if mode == MODE_GREEDY:
+            self.hold_cycle = c + 1
         urgent, ss_sat, hs_sat = voqs.flag_states(c, t, cfg.age_limit, self.age_change_slot,
                                                   self.boundaries, self.window)
         occ = np.asarray(voqs.occ, dtype=np.int64)
@@ -2152,6 +2270,8 @@ class Model:
         self.snapshot_mode = mode
         self._decision(c, outcomes_all, any_undecided, lambda branch, pairs: setattr(
             branch, "match", pairs))
+        if mode == MODE_GREEDY:
+            self.window.add_snapshot(c)
 
     def _solve(self, mode, keys, options, busy_in, busy_out, rotation, lfsr, guide, limit=None):
         limit = limit or self.max_outcomes
@@ -2428,9 +2548,16 @@ class Model:
         last = clears[-1] if clears else None
         values = set()
         for d in range(READ_LATENCY + 1):
-            high = log.total(counter, r - 1 - d)
-            low = log.total(counter, last - d - 1) if last is not None else 0
-            values.add((high - low) % COUNTER_MOD)
+            seen = r - 1 - d
+            if last is None:
+                values.add(log.total(counter, seen) % COUNTER_MOD)
+            elif counter in PORT_COUNTERS:
+                # Events of the clear cycle or earlier are never counted
+                high = log.total(counter, max(seen, last))
+                values.add((high - log.total(counter, last)) % COUNTER_MOD)
+            else:
+                high = log.total(counter, seen)
+                values.add((high - log.total(counter, last - d - 1)) % COUNTER_MOD)
         return values
 
     def _bit_values(self, branch, bit, r):
@@ -2451,7 +2578,8 @@ class Model:
                 values.add(0)
                 continue
             last = cycles[index - 1]
-            values.update(value for cycle, value in self.captures if cycle == last)
+            values.add(min((value for cycle, value in self.captures if cycle == last),
+                           key=lambda value: value & 0xFF))
         return values
 
     def _register_values(self, branch, r, addr):

@@ -10,6 +10,7 @@ import random
 import sys
 from itertools import product
 
+import numpy as np
 import pytest
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -813,6 +814,21 @@ def test_counter_read_window():
     assert model.read_values(38 + rm.READ_LATENCY + 1, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {1}
 
 
+def test_flag_deadline_edge():
+    # AGE_LIMIT = 3 and an arrival in slot 2 put the URGENT condition of (0,0)
+    # at the boundary of slot 5, cycle 85. D_FLAG = 104 at N = 4, so the flag
+    # is set in cycle 189 at the latest and shows from cycle 190 (section 5.4).
+    # A decision in cycle c samples the state at the end of c.
+    voqs = rm.Voqs(4)
+    voqs.arrival(0, 3, 2)
+    boundaries = np.array([boundary(slot) for slot in range(16)], dtype=np.int64)
+    cases = [(84, 4, rm.F_CLEAR), (85, 5, rm.F_UNDECIDED), (188, 11, rm.F_UNDECIDED),
+             (189, 11, rm.F_SET)]
+    for cycle, slot, state in cases:
+        urgent = voqs.urgent_states(cycle, slot, 3, 0, boundaries, rm.FlagWindow(4))
+        assert urgent[0] == state, cycle
+
+
 def undecided_lines():
     # AGE_LIMIT = 3: (0,0) arrives in slot 4, so its urgent condition begins in
     # slot 7, the snapshot slot, well inside D_FLAG = 104 cycles. (1,0) is
@@ -903,6 +919,224 @@ def test_undecided_flag_rejects_other_matching():
     model = rm.Model(parse_lines(sorted_lines(lines))).run()
     assert not model.passed()
     assert model.mismatches[0].kind == "CMD"
+
+
+def switch_lines():
+    """Asynchronous frames from slot 4, greedy from slot 12 (K = 8, m = 5).
+
+    AGE_LIMIT = 1. Inputs 1 and 2 lock outputs 1 and 2 in the round of slot 4,
+    the command of slot 6 connects them and they are served from slot 7.
+    (0,1) and (0,2) arrive after the serve of slot 10, so the round of slot 11
+    sees both URGENT flags undecided, and (0,0) arrives in that serve cycle and
+    is not yet urgent. From pointer 0, input 0 asks output 1 if (0,1) is
+    urgent, else output 2 if (0,2) is, else output 0. Outputs 1 and 2 are
+    held and refuse, and output 0 would lock input 0, which no command shows.
+    So input 0 keeps pointer 1 with (0,1) set or pointer 2 with (0,2) set."""
+    lines = preamble(4, age_limit=1, ctrl=0x5)
+    lines += [rep(62, 1, rm.KIND_ARRIVAL, 1, 50), rep(63, 2, rm.KIND_ARRIVAL, 2, 50),
+              "W 100 0x008 0x1 0xf",
+              rep(170, 0, rm.KIND_ARRIVAL, 1, 1), rep(171, 0, rm.KIND_ARRIVAL, 2, 1),
+              rep(boundary(11) + 1, 0, rm.KIND_ARRIVAL, 0, 1),
+              f"ACK {boundary(6) + 3} 1"]
+    for slot in range(22):
+        lines.append(f"SLOT {boundary(slot)} {slot} {int(slot in (4, 12, 20))}")
+    lines += [f"RESYNC {11 + i} {i} 0" for i in range(4)]
+    lines += [f"CMDV {boundary(2)} 0", f"CMD {boundary(2)} 0 0xf 0xf -",
+              f"CMDV {boundary(6)} 1", f"CMD {boundary(6)} 1 0x6 0x6 1:1,2:2"]
+    for slot in range(7, 20):
+        lines += [f"GRANT {boundary(slot) + 2} 1 1", f"GRANT {boundary(slot) + 2} 2 2"]
+    return lines
+
+
+# The snapshot of slot 15 samples (0,1) and (0,2) 65 cycles after their
+# condition began, inside D_FLAG = 104. Every path assumed one of them set, so
+# (0,0), whose only rivals for output 0 are empty, cannot be matched, and
+# inputs 1 and 2 keep their VOQs only where input 0 does not take the output.
+SWITCH_MATCHINGS = {
+    "urgent_0_1": (["GRANT 327 2 2"], "0x3 0x2 0:1,2:2"),
+    "urgent_0_2": (["GRANT 327 1 1"], "0x5 0x4 0:2,1:1"),
+    "neither_urgent": (["GRANT 327 1 1", "GRANT 327 2 2"], "0x1 0x1 0:0,1:1,2:2"),
+}
+
+
+@pytest.mark.parametrize("name", sorted(SWITCH_MATCHINGS))
+def test_flags_of_pointer_alternatives_hold_at_frame_snapshot(name):
+    grants, command = SWITCH_MATCHINGS[name]
+    lines = switch_lines() + grants + [f"CMDV {boundary(21)} 2",
+                                       f"CMD {boundary(21)} 2 {command}",
+                                       f"END {boundary(21) + 1}"]
+    model = rm.Model(parse_lines(sorted_lines(lines))).run()
+    assert model.stats["overflows"] == 0
+    if name == "neither_urgent":
+        assert not model.passed()
+        assert model.mismatches[0].kind == "GRANT" and model.mismatches[0].cycle == 327
+    else:
+        assert model.passed(), [str(m) for m in model.mismatches]
+
+
+def test_pointer_alternatives_before_frame_snapshot():
+    lines = switch_lines() + [f"END {boundary(12) + 4}"]
+    model = rm.Model(parse_lines(sorted_lines(lines))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+    pointers = [(pointer, sorted(v for v, _, _ in ones))
+                for branch in model.branches for pointer, ones in branch.arb.alts.get(0, ())]
+    assert sorted(pointers) == [(1, [1]), (2, [2])]
+
+
+def hold_lines(report_cycle, ctrl=0x1):
+    # The undecided snapshot of slot 7, taken in cycle 118, with input 0 shown
+    # as the winner
+    cmd = [f"CMDV {boundary(13)} 1", f"CMD {boundary(13)} 1 0x1 0x1 0:0"]
+    lines = undecided_lines() + frame_outputs(cmd) + [f"END {boundary(13) + 4}"]
+    # a head report for an empty VOQ changes nothing (section 4.5)
+    lines += [rep(report_cycle, 3, rm.KIND_HEAD, 3, 1)]
+    if ctrl != 0x1:
+        lines = [line.replace("W 60 0x008 0x1", f"W 60 0x008 {ctrl:#x}") for line in lines]
+    return lines
+
+
+def test_report_in_snapshot_hold_fails():
+    assert rm.Model(parse_lines(sorted_lines(hold_lines(117)))).run().passed()
+    model = rm.Model(parse_lines(sorted_lines(hold_lines(119)))).run()
+    assert not model.passed()
+    assert [(m.cycle, m.kind) for m in model.mismatches] == [(119, "REP")]
+    # the hold lasts at most 8 cycles
+    assert rm.Model(parse_lines(sorted_lines(hold_lines(127)))).run().passed()
+
+
+def test_iterative_snapshot_has_no_hold():
+    # Iterative mode has the same two outcomes here, and an urgent (0,0) wins
+    # output 0 as the command shows
+    model = rm.Model(parse_lines(sorted_lines(hold_lines(119, ctrl=0x3)))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+
+
+# -----------------------------------------------------------------------------
+# Flag window lengthened by greedy snapshots
+# -----------------------------------------------------------------------------
+
+
+def test_flag_window_example_of_wait_bound():
+    # N = 4, T = 16, m = 5, K = 8: D_FLAG = 104, D_SNAP = 92, snapshots 128
+    # cycles apart. The first one counts at G_BOUND + 8 = 84 cycles before the
+    # boundary, so the window grows twice to 288 cycles, and section 14.1
+    # gives E = 2 and D = ceil(288 / 16) + 1 = 19 slots
+    window = rm.FlagWindow(4)
+    for cycle in range(1000, 2000, 128):
+        window.add_snapshot(cycle)
+    assert int(window.due([1084])[0]) == 1084 + 288
+    assert (288 + 15) // 16 + 1 == 19
+    assert list(window.settled(np.array([1084]), 1084 + 287)) == [False]
+    assert list(window.settled(np.array([1084]), 1084 + 288)) == [True]
+    # one cycle later the snapshot of cycle 1000 is out of reach, and the
+    # one of cycle 1128 alone lengthens nothing
+    assert int(window.due([1085])[0]) == 1085 + 104
+
+
+def test_flag_window_counts_snapshots_before_the_setting():
+    window = rm.FlagWindow(4)
+    window.add_snapshot(990)
+    window.add_snapshot(1104)
+    # a snapshot in the last cycle of the window samples the flag set
+    assert int(window.due([1000])[0]) == 1104
+    window = rm.FlagWindow(4)
+    window.add_snapshot(990)
+    window.add_snapshot(1103)
+    assert int(window.due([1000])[0]) == 1000 + 104 + 92
+    # without snapshots, or with one, the window is D_FLAG
+    assert int(rm.FlagWindow(4).due([1000])[0]) == 1104
+
+
+def short_frame_lines(applied):
+    """Greedy frames of K = 8 slots with m = 5, 128 cycles, at N = 4.
+
+    (0,1) holds 200 cells from slot 4. The snapshot of slot 7 (cycle 118)
+    connects input 0 to output 1 at slot 12, the command goes out at slot 13,
+    and input 0 is served from slot 14. (0,0) gets one cell in cycle 130 of
+    slot 7, so with AGE_LIMIT = 5 its URGENT condition begins at the boundary
+    of slot 12, cycle 197. While (0,0) is not urgent, input 0 keeps offering
+    the longer (0,1), whose serve renews its stamp in every slot. Once (0,0)
+    is urgent it wins output 0, the map changes at the next frame boundary
+    and the change goes out one slot later.
+
+    The greedy snapshots are taken in cycles 118, 246, 374 and 502. From
+    G_BOUND + 8 = 84 cycles before the boundary, the window of (0,0) counts
+    the snapshots of cycles 118 and 246 by cycle 301, which makes it 196
+    cycles long, and then that of cycle 374, which makes it 288. The flag
+    must be set by cycle 485. The trace shows the map change at the boundary
+    of slot applied, or none."""
+    lines = preamble(4, age_limit=5, ctrl=0x1)
+    lines += [rep(70, 0, rm.KIND_ARRIVAL, 1, 200), rep(130, 0, rm.KIND_ARRIVAL, 0, 1),
+              "ACK 220 1"]
+    last = 37
+    for slot in range(last + 1):
+        lines.append(f"SLOT {boundary(slot)} {slot} {int(slot >= 4 and slot % 8 == 4)}")
+    lines += [f"RESYNC {11 + i} {i} 0" for i in range(4)]
+    lines += [f"CMDV {boundary(2)} 0", f"CMD {boundary(2)} 0 0xf 0xf -",
+              f"CMDV {boundary(13)} 1", f"CMD {boundary(13)} 1 0x1 0x2 0:1"]
+    for slot in range(14, last + 1 if applied is None else applied):
+        lines.append(f"GRANT {boundary(slot) + 2} 0 1")
+    if applied is not None:
+        lines += [f"CMDV {boundary(applied + 1)} 2",
+                  f"CMD {boundary(applied + 1)} 2 0x1 0x3 0:0"]
+    return lines + [f"END {boundary(last) + 4}"]
+
+
+def test_flag_set_inside_lengthened_window_is_accepted():
+    # The snapshot of cycle 374 samples the flag clear 177 cycles after its
+    # boundary, past D_FLAG = 104 but inside the lengthened window, and that
+    # of cycle 502 sees it set
+    model = rm.Model(parse_lines(sorted_lines(short_frame_lines(36)))).run()
+    assert model.passed(), [str(m) for m in model.mismatches]
+    assert model.stats["overflows"] == 0
+    assert model.stats["undecided_decisions"] == 2
+
+
+def test_flag_set_after_lengthened_window_is_refused():
+    # Still clear at the snapshot of cycle 502, 17 cycles past the window:
+    # the model expects (0,0) to win output 0, so input 0 is busy from the
+    # boundary of slot 36 and its grant there has no candidate
+    model = rm.Model(parse_lines(sorted_lines(short_frame_lines(None)))).run()
+    assert not model.passed()
+    assert (model.mismatches[0].cycle, model.mismatches[0].kind) == (boundary(36) + 2, "GRANT")
+
+
+def test_underflow_capture_keeps_lowest_input_of_a_cycle():
+    lines = preamble(4)
+    lines += [rep(60, 3, rm.KIND_DISCARD, 1, 2), rep(60, 1, rm.KIND_DISCARD, 2, 1),
+              rep(60, 2, rm.KIND_DISCARD, 3, 4), "END 100"]
+    model = run_free(lines)
+    assert model.read_values(70, rm.REG_UNDERFLOW_CAPTURE) == {(1 << 31) | (2 << 8) | 1}
+    assert model.read_values(70, rm.REG_COUNTERS + 4 * rm.CNT_UNDERFLOWS) == {3}
+    # a later single underflow replaces it, whatever its input
+    model = run_free(lines[:-1] + [rep(80, 3, rm.KIND_DISCARD, 0, 1), "END 100"])
+    assert model.read_values(99, rm.REG_UNDERFLOW_CAPTURE) == {(1 << 31) | (0 << 8) | 3}
+
+
+def grant_counter(model, cycle):
+    return model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_GRANTS)
+
+
+def frame_counter(model, cycle):
+    return model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_FRAMES)
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_clear_counters_boundary_at_port_events(offset):
+    # Grants of (1,1) and (2,2) are seen in cycle 231 = B(14) + 2, the frame
+    # boundary of slot 12 in cycle 197. A clear completing in the cycle of a
+    # pulse or later drops it, one completing in the cycle before keeps it
+    # (section 11.5). Nothing else is granted or framed up to cycle 240.
+    for pulse, count, reader in ((231, 2, grant_counter), (197, 1, frame_counter)):
+        lines = greedy_lines() + [f"W {pulse + offset} 0x00c 0x2 0xf", "ACK 220 1", "END 240"]
+        model = run_free(lines)
+        expected = count if offset < 0 else 0
+        assert reader(model, pulse + 1 + rm.READ_LATENCY) == {expected}
+        if offset < 0:
+            # a read soon after the pulse may not see it yet
+            assert reader(model, pulse + 2) == {0, count}
+        else:
+            assert reader(model, pulse + 2) == {0}
 
 
 # -----------------------------------------------------------------------------

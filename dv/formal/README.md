@@ -20,14 +20,17 @@ or the legality rules of section 11.3, the harness holds its own reference of
 that rule and does not call the unit's function for it. The key order is kept
 in rz_key_order_pkg (rtl/assert), which the sorter harness shares with the
 simulation checker. The register harness
-also keeps a reference shadow set, active set and ERR_STATUS, written from the
-register map.
+also keeps its own register map decode, a reference shadow set, active set,
+ERR_STATUS, ERR_IRQ_EN and underflow capture, and reference counts of frames,
+grants, command handshakes and valid acknowledgments, all written from the
+Interface Specification.
 
 ## 2 Running
 
 The proofs are run with `make formal` from the repository root, or with
 `make -C dv/formal BUILD=<absolute build folder>`. Up to four runs execute at
-once (JOBS). Each run writes its SymbiYosys folder and log under the build
+once (JOBS), or as many as the job slots allow under `make -j` from the
+repository root. Each run writes its SymbiYosys folder and log under the build
 folder, and `summary.txt` there lists the status and wall time of every run.
 The target fails unless every run reports PASS. A counterexample, an
 inconclusive induction (UNKNOWN), a timeout of 480 s, a tool error and a
@@ -49,6 +52,7 @@ induction length in cycles.
 | greedy_maximal.sby | | rz_greedy_matcher | A delivered matching is maximal over the frozen lists, leaves busy ports out and pairs only nonempty VOQs | 19 | yices |
 | async_lock.sby | | rz_async_engine | A connect names an output that no other input holds by a lock or reservation, and the connecting input holds it by a lock | 12 | yices |
 | voq_grant.sby | | rz_voq_state | A grant in cycle S + 1 is given exactly when the served VOQ holds a cell after the discards of cycle S | 3 | yices |
+| flag_deadline.sby | shortest, short, long | rz_voq_state | A flag whose condition began at the boundary of a slot is set within its window of section 5.4, D_FLAG lengthened by D_SNAP for every counted greedy snapshot after the first, with SLOT_LEN = 16, m = 5 and K = 6, 8 and 12. At most E + 1 snapshots are counted (section 14.1), and the sweep reaches the VOQ within N + 1 cycles without a wait | 24 | yices |
 | seq_guard.sby | | rz_reconfig_seq | A port named in a command is busy and unserved from the presentation until max(1, L - 1) boundaries after the acceptance, and was not served in the slot before the acceptance | 4 | bitwuzla |
 | progress.sby | async | rz_async_engine | A lock is released after at most SERVICE_CAP grants, and a locked, unbusy input whose VOQ is empty after the serve is released in that slot and takes part in its round, or switches to its reservation | 12 | yices |
 | progress.sby | seq | rz_reconfig_seq | A port whose command was acknowledged in time, and which did not change again, leaves the busy state at the boundary max(1, L - 1) boundaries after the acceptance | 4 | bitwuzla |
@@ -56,6 +60,8 @@ induction length in cycles.
 | registers.sby | apply | rz_regs | The active set changes only when a legal shadow set is applied, from the cycle after a frame boundary or two cycles after a shadow write whose next cycle has the active ENABLE at 0, as after a write in the boundary cycle that clears ENABLE. The CFG error is raised at the first failing check after each shadow write and at no other check | 2 | bitwuzla |
 | registers.sby | error_timing | rz_regs | A failing legality check sets ERR_STATUS.CFG two cycles later (section 11.4), proved with the apply properties as helpers | 2 | bitwuzla |
 | registers.sby | status | rz_regs | Each error event of the event interface sets its ERR_STATUS bit two cycles later, and the CFG bit follows the unit's own error stage. A write to ERR_STATUS clears exactly the bits written with 1 in enabled byte lanes, unless an error sets the bit in that cycle | 2 | bitwuzla |
+| registers.sby | response | rz_regs | pready_o is always 1. In reset prdata_o is 0 and pslverr_o and irq_o are low. Out of reset pslverr_o is high exactly in the access phase of a read of an unmapped word or a write to a read-only or unmapped word, and a read returns the reference value of every register but the counters (0 for unmapped words and COMMAND). Writes change only the addressed shadow, ERR_IRQ_EN and ERR_STATUS bits. irq_o is the OR of ERR_STATUS AND ERR_IRQ_EN of the cycle before. UNDERFLOW_CAPTURE holds the latest underflow, the lowest input of its cycle, and stays valid until reset | 2 | bitwuzla |
+| registers.sby | counters | rz_regs | FRAMES, GRANTS, COMMANDS and ACKS count every event seen at the ports after the cycle of the last CLEAR_COUNTERS write and none before, read 0 from the second cycle after that write, and FRAMES and ACKS read back the same values | 2 | bitwuzla |
 
 The sorter and register properties are also written as concurrent assertions
 in rz_weight_sorter_order_checker and rz_regs_checker, which are bound into
@@ -63,10 +69,18 @@ every simulation. The stability of frozen lists and the rank inverse are the
 existing assertions a_lists_stable, a_frozen_until_release and a_rank_inverse
 of rz_weight_sorter_checker. The CFG timing of the error_timing task has no
 simulation assertion of its own, and a_error_events checks the same stage.
+The checker sees the event interface and not the ports, so its COMMANDS and
+ACKS references count the interface pulses, which come one cycle after the
+handshake, and take the clear one cycle later. The checker also predicts the
+read data of the four port counters, which the response task leaves to the
+counters task.
 
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
-reset within the depth of the task.
+reset within the depth of the task. The flag task reaches a flag set by the
+sweep, a wait for the backlog and a snapshot inside an open window at K = 6.
+A window with two counted snapshots needs more than 110 cycles from reset and
+is not covered within the time limit.
 
 ## 4 Assumptions
 
@@ -85,6 +99,12 @@ numbers refer to the Interface Specification.
 | rz_async_engine_formal | Asynchronous mode starts and stops in the cycle after a boundary, and locks load as it starts | 3.1, 9.1, 11.2 |
 | rz_async_engine_formal | SERVICE_CAP and THRESHOLD are constant, with SERVICE_CAP of at least 1 | 11.3, 14.1 |
 | rz_voq_state_formal | None beyond reset. Reports, serves, the hold and the configuration are free, with no bound on counts | |
+| rz_voq_flag_formal | Greedy mode, enabled, with fixed SLOT_LEN, K and m and the first frame at the first boundary. Reset only in the first cycle | 3.1, 7.1, 11.3 |
+| rz_voq_flag_formal | Only input 0 is driven. The rows share no state, so the proof holds for every input | |
+| rz_voq_flag_formal | A report is held until it is taken, and serves come only in cycle S | 2, 3.2 |
+| rz_voq_flag_formal | AGE_LIMIT is legal and constant, and CTRL.WEIGHT changes only in the cycle after a frame boundary, which skips the next snapshot | 7.4, 11.2, 11.3 |
+| rz_voq_flag_formal | The sorter reinserts one settled dirty entry per cycle unless frozen, and the backlog is full at BACKLOG_LIMIT dirty entries | 7.2 |
+| rz_voq_flag_formal | The lists freeze once in each hold, only with no dirty entry, so that the hold lasts at most 8 cycles, and stay frozen for at most G_BOUND cycles | 7.1, 7.3 |
 | rz_reconfig_seq_formal | The configuration is legal and constant apart from ENABLE and MODE, which change after a frame boundary or while disabled | 11.2, 11.3 |
 | rz_reconfig_seq_formal | Matchings and connect sets are partial permutations | 7.3, 8, 9.3 |
 | rz_reconfig_seq_formal | Connect sets arrive in cycle B + 8 | 9.3 |
@@ -92,6 +112,7 @@ numbers refer to the Interface Specification.
 | rz_weight_sorter_formal | Unsaturated stamps lie in one window of 2^16 slots, whose position is free but fixed for the trace | 5.2, 5.4 |
 | rz_regs_formal | An APB access phase follows a setup phase, so writes complete at most every second cycle | 11.1 |
 | rz_regs_formal | Frame boundaries occur only while the active ENABLE is 1 | 3.1 |
+| rz_regs_formal | Command handshakes and valid acknowledgments reach the event interface one cycle later, through a harness register that stands for the event register of rz_fabric_ctrl | |
 
 The matcher latency rule of section 11.3 is not assumed, because matchings may
 arrive at any time in the sequencer harness. The cover run of the sequencer
@@ -114,8 +135,19 @@ when it decides that a port changed.
 
 The sorter proof fixes the stamp window for a whole trace, so a window that
 moves while stale keys wait in the list is not covered. The register harness
-does not prove the counters, the read data, pslverr_o, irq_o or the underflow
-capture. The D_FLAG deadline of section 5.4 has no proof.
+proves the clear rule for the four counters whose events are seen at the
+ports. The increments of the other counters are not proved, and neither are
+their read values. The one-cycle lag of the command and acknowledgment events
+is a property of rz_fabric_ctrl that no proof or assertion checks today.
+
+The flag deadline is proved for greedy mode at N = 4 with SLOT_LEN = 16 and
+m = 5 only, for K = 6, 8 and 12. The harness reads the stamps, flags and sweep
+state of the row by name, and the sorter is its model of section 7.2, not
+rz_weight_sorter. The window is lengthened by the freeze of every counted
+snapshot and the freeze is taken at its longest, G_BOUND cycles after the
+lists freeze, so the proof does not show that the design meets a shorter
+lengthening than D_SNAP. Mode switches, a reset after the first cycle and
+changes of AGE_LIMIT are not covered.
 
 A bounded search of 8 cycles in error_timing once found ERR_STATUS.CFG set
 three cycles after its check. The configuration error now enters the error
@@ -128,4 +160,6 @@ Every proof run passes. Before error_timing became a proof, with two jobs on a s
 whole set took 278 s of wall time (make formal with JOBS=2). The longest runs
 were greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s.
 The set has not been timed with four jobs since the sorter and register runs
-were added.
+were added. The three flag_deadline tasks took 32 s to 52 s each when run
+alone, three at a time, and the whole set has not been timed since they were
+added.
