@@ -15,8 +15,7 @@ rtl/rz_greedy_node.sv
 rtl/rz_greedy_lane.sv
 rtl/rz_greedy_matcher.sv
 rtl/rz_iter_tree.sv
-rtl/rz_iter_grant.sv
-rtl/rz_iter_accept.sv
+rtl/rz_iter_select.sv
 rtl/rz_iter_matcher.sv
 rtl/rz_rr_arbiter.sv
 rtl/rz_async_engine.sv

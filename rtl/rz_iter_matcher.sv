@@ -50,8 +50,8 @@ module rz_iter_matcher
   logic [ PHASES-1:0]              phase_q;
   logic [ ITER_W-1:0]              iteration_q;
   logic                            valid_q;
-  logic [ LEVELS-1:0]              grant_load;
-  logic [ LEVELS-1:0]              accept_load;
+  logic [ LEVELS-1:0]              level_load;
+  logic                            accept_step;
   logic                            advance;
   logic                            last_iteration;
 
@@ -60,15 +60,14 @@ module rz_iter_matcher
   logic [N_PORTS-1:0]              pair_valid_q;
   logic [N_PORTS-1:0][ PORT_W-1:0] pair_output_q;
 
-  logic [N_PORTS-1:0][N_PORTS-1:0] grant;
-  logic [N_PORTS-1:0][N_PORTS-1:0] accept;
-  logic [N_PORTS-1:0][ PORT_W-1:0] accept_output;
+  logic [N_PORTS-1:0][N_PORTS-1:0] win_hot;
+  logic [N_PORTS-1:0][ PORT_W-1:0] win_index;
   logic [N_PORTS-1:0]              input_taken;
   logic [N_PORTS-1:0]              output_taken;
 
   assign start          = snap.snap && (snap.mode == MODE_ITER);
-  assign grant_load     = phase_q[PHASE_GRANT+:LEVELS];
-  assign accept_load    = phase_q[PHASE_ACCEPT+:LEVELS];
+  assign level_load     = phase_q[PHASE_GRANT+:LEVELS] | phase_q[PHASE_ACCEPT+:LEVELS];
+  assign accept_step    = phase_q[PHASE_ACCEPT];
   assign advance        = phase_q[PHASE_GRANT] || phase_q[PHASE_ACCEPT];
   assign last_iteration = (iteration_q == LAST_ITERATION);
 
@@ -157,51 +156,35 @@ module rz_iter_matcher
   end
 
   // ---------------------------------------------------------------------------
-  // Grant selection, one per output
+  // Selection, one per port
   // ---------------------------------------------------------------------------
-  for (genvar port = 0; port < N_PORTS; port++) begin : g_output
+  // Select t grants for output t over column t of the bank, then accepts for
+  // input t over row t, in the same tree.
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_select
     rz_key_t [N_PORTS-1:0] column_key;
+    logic    [N_PORTS-1:0] granted;
 
-    for (genvar row = 0; row < N_PORTS; row++) begin : g_row
-      assign column_key[row] = bank_q[row][port];
+    for (genvar slot = 0; slot < N_PORTS; slot++) begin : g_slot
+      assign column_key[slot] = bank_q[slot][port];
+      assign granted[slot]    = win_hot[slot][port];
     end
 
-    rz_iter_grant #(
+    rz_iter_select #(
         .N_PORTS(N_PORTS),
         .RADIX_W(RADIX_W)
-    ) u_grant (
-        .clk_i     (clk_i),
-        .load_i    (grant_load),
-        .key_i     (column_key),
-        .in_free_i (in_free_q),
-        .out_free_i(out_free_q[port]),
-        .random_i  (random_word[port]),
-        .grant_o   (grant[port])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Accept selection, one per input
-  // ---------------------------------------------------------------------------
-  for (genvar port = 0; port < N_PORTS; port++) begin : g_input
-    logic [N_PORTS-1:0] granted;
-
-    for (genvar column = 0; column < N_PORTS; column++) begin : g_column
-      assign granted[column] = grant[column][port];
-    end
-
-    rz_iter_accept #(
-        .N_PORTS(N_PORTS),
-        .RADIX_W(RADIX_W)
-    ) u_accept (
-        .clk_i   (clk_i),
-        .load_i  (accept_load),
-        .key_i   (bank_q[port]),
-        .grant_i (granted),
-        .random_i(random_word[port]),
-        .accept_o(accept[port]),
-        .taken_o (input_taken[port]),
-        .output_o(accept_output[port])
+    ) u_select (
+        .clk_i       (clk_i),
+        .accept_i    (accept_step),
+        .load_i      (level_load),
+        .column_key_i(column_key),
+        .in_free_i   (in_free_q),
+        .out_free_i  (out_free_q[port]),
+        .row_key_i   (bank_q[port]),
+        .granted_i   (granted),
+        .random_i    (random_word[port]),
+        .win_hot_o   (win_hot[port]),
+        .taken_o     (input_taken[port]),
+        .index_o     (win_index[port])
     );
   end
 
@@ -211,7 +194,7 @@ module rz_iter_matcher
   always_comb begin
     output_taken = '0;
     for (int port = 0; port < N_PORTS; port++) begin
-      output_taken |= accept[port];
+      output_taken |= win_hot[port];
     end
   end
 
@@ -232,7 +215,7 @@ module rz_iter_matcher
       pair_valid_q <= pair_valid_q | input_taken;
       for (int port = 0; port < N_PORTS; port++) begin
         if (input_taken[port]) begin
-          pair_output_q[port] <= accept_output[port];
+          pair_output_q[port] <= win_index[port];
         end
       end
     end

@@ -40,8 +40,7 @@ foreach base {
   rz_voq_row
   rz_sort_lane
   rz_greedy_lane
-  rz_iter_grant
-  rz_iter_accept
+  rz_iter_select
   rz_rr_arbiter
 } {
   set listing [yosys tee -q -s result.string select -list-mod "${base}\$*"]
