@@ -29,7 +29,9 @@ if {$::env(DESIGN_NAME) eq "rz_top"} {
 # whose elaborated bodies are identical are pointed at one of them, and that
 # module is kept as hierarchy, so it is mapped once. Bodies are compared as
 # whole RTLIL text, with private names numbered within each module and the
-# module name line removed.
+# module name line removed. A module is listed after the modules it holds,
+# so that their instances already point at one representative when its
+# bodies are compared.
 proc module_body {module} {
   set text [yosys tee -q -s result.string dump $module]
   regsub -line {^module .*$} $text {} text
@@ -40,6 +42,7 @@ foreach base {
   rz_voq_row
   rz_sort_lane
   rz_greedy_lane
+  rz_iter_tree
   rz_iter_select
   rz_rr_arbiter
 } {
