@@ -159,7 +159,9 @@ module rz_iter_matcher
   // Selection, one per port
   // ---------------------------------------------------------------------------
   // Select t grants for output t over column t of the bank, then accepts for
-  // input t over row t, in the same tree.
+  // input t over row t, in the same tree. The accept step reads the grants of
+  // all trees from their last level as its first level loads, before the
+  // accept overwrites them.
   for (genvar port = 0; port < N_PORTS; port++) begin : g_select
     rz_key_t [N_PORTS-1:0] column_key;
     logic    [N_PORTS-1:0] granted;
