@@ -17,7 +17,7 @@ finding, and the specification carries the result.
 The findings of both reviews are listed in the following table with the test
 or run that covers each. Severity is high where the case loses cells, starves
 a queue or stops the switch, and medium where it breaks a budget or wastes
-fabric time. Rows D1 to D9 come from a later reading of the RTL and from the
+fabric time. Rows D1 to D11 come from a later reading of the RTL and from the
 register proofs, and were reviewed the same way.
 
 .. list-table::
@@ -262,3 +262,22 @@ register proofs, and were reviewed the same way.
      - Low
      - Both are removed.
      - Lint of every build; sorter unit tests
+   * - D10
+     - The iterative matcher split into a per-output grant module and a
+       per-input accept module. Each held its own max tree, where one tree
+       per port had served both steps, so the selection logic doubled (at
+       N = 16, 107,319 Yosys cells and 9,915 flip-flop bits against 55,496
+       and 7,739).
+     - Medium
+     - One rz_iter_select per port shares its tree between the grant of
+       output t and the accept of input t through the leaf multiplexer, as
+       the unit did before the split.
+     - Unit test iter_all with unchanged counts; a SymbiYosys miter against
+       the unsplit matcher at N = 4, run once for the change
+   * - D11
+     - Synthesis merges identical per-port modules. A per-port module that
+       holds another per-port module was not merged, because each instance
+       named its own inner module.
+     - Medium
+     - Inner modules are merged first (syn/keep_units.tcl lists them first).
+     - The merge count that make synth-units logs per module

@@ -208,8 +208,6 @@ File                       Excluded code                                        
 =========================  =====================================================  ======
 rz_greedy_lane.sv          Constant function rank_bit_masks                       3
 rz_greedy_matcher.sv       Constant function output_bit_masks                     3
-rz_iter_matcher.sv         Constant function tree_levels                          2
-rz_iter_matcher.sv         Leaf and level padding loops for N not a power of 4    2
 rz_sort_lane.sv            Odd tally width for N not a power of two               1
 =========================  =====================================================  ======
 
