@@ -233,3 +233,36 @@ Before them the lowest units are rz_regs (47 of 58 line points), rz_greedy_lane
 rz_weight_sorter (29 of 30 branch points). The stale-grant cover point is hit
 only by the VOQ unit tests, because the top-level test of stale grants runs at
 N = 64.
+
+5 Proofs
+========
+
+The SymbiYosys runs of make formal prove the properties of the following
+table at N = 4. Every run is a full proof by k-induction, and the reach runs
+are cover searches that must reach every cover point. The runs and their
+assumptions are described in dv/formal/README.md.
+
+=========================  ==========================================================
+Run                        Property
+=========================  ==========================================================
+permutation.*              Every matching of each mode is a partial permutation
+greedy_maximal.main        A greedy matching is maximal
+async_lock.main            A locked output grants no other input
+voq_grant.main             No grant goes to an empty VOQ
+seq_guard.main             The fabric sees changes only inside the guard window
+progress.async, .seq       The progress bounds of section 14.4
+sorter_order.main          The sorted lists follow the key order of section 5.2
+flag_deadline.*            The flag deadline of section 5.4 with K = 6, 8 and 12,
+                           including windows lengthened by D_SNAP
+registers.apply, .status   Shadow apply, legality and STATUS.PENDING
+registers.error_timing     Error status and counter timing of section 11.4
+registers.response         APB4 response, read data, irq_o and UNDERFLOW_CAPTURE
+registers.counters         The counter clear boundary of section 11.5
+reach.*                    Cover points of each harness, including a flag window
+                           with a snapshot and the counter clear next to events
+=========================  ==========================================================
+
+make mutants also runs the equivalence proofs of the waived mutant rows (make
+mutant-proofs). Row 14 is decided equivalent by a SymbiYosys miter of the
+sorter against its mutant copy from reset, and the eqy run beside it is
+reported.
