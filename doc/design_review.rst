@@ -17,8 +17,11 @@ finding, and the specification carries the result.
 The findings of both reviews are listed in the following table with the test
 or run that covers each. Severity is high where the case loses cells, starves
 a queue or stops the switch, and medium where it breaks a budget or wastes
-fabric time. Rows D1 to D11 come from a later reading of the RTL and from the
-register proofs, and were reviewed the same way.
+fabric time. Rows D1 to D4 come from a later reading of the RTL and from the
+register proofs, and were reviewed the same way. Rows D5 to D11 come from the
+release work: the flag deadline worked through on paper, the register tests
+and proofs, and the synthesis of the per-port modules. Each was checked with
+its failing case, and none had a separate review.
 
 .. list-table::
    :header-rows: 1
@@ -265,19 +268,18 @@ register proofs, and were reviewed the same way.
    * - D10
      - The iterative matcher split into a per-output grant module and a
        per-input accept module. Each held its own max tree, where one tree
-       per port had served both steps, so the selection logic doubled (at
-       N = 16, 107,319 Yosys cells and 9,915 flip-flop bits against 55,496
-       and 7,739).
+       per port had served both steps, so the selection logic and its tree
+       registers about doubled.
      - Medium
      - One rz_iter_select per port shares its tree between the grant of
        output t and the accept of input t through the leaf multiplexer, as
        the unit did before the split.
-     - Unit test iter_all with unchanged counts; a SymbiYosys miter against
-       the unsplit matcher at N = 4, run once for the change
+     - Unit test iter_all with unchanged counts. A SymbiYosys miter against
+       the unsplit matcher at N = 4 was run for the change and is not kept
    * - D11
      - Synthesis merges identical per-port modules. A per-port module that
        holds another per-port module was not merged, because each instance
        named its own inner module.
      - Medium
-     - Inner modules are merged first (syn/keep_units.tcl lists them first).
+     - Inner modules are merged before the modules that hold them.
      - The merge count that make synth-units logs per module

@@ -375,8 +375,9 @@ Each input keeps its N VOQs sorted by key, greatest first, equal keys ordered
 by the lower output index. Every key change makes that entry dirty, and each
 input reinserts one dirty entry per cycle. While the dirty count of an input
 is at BACKLOG_LIMIT, that input accepts no report, and its sweep pauses at a
-visit that would change a key. For 2N + 2 cycles after a change of the active
-CTRL.WEIGHT the sweep does not pause for the backlog.
+visit that would change a key. In the cycle of a change of the active
+CTRL.WEIGHT and the 2N + 2 cycles after it, the sweep does not pause for the
+backlog.
 
 7.3 Matching
 ------------
@@ -814,7 +815,7 @@ mode with K T >= D_FLAG + G_BOUND + 8, no flag window is lengthened and
 D = ceil(D_FLAG / T) + 1. With shorter greedy frames the window is lengthened
 at most E = ceil((D_FLAG + G_BOUND + 8 - K T) / (K T - D_SNAP)) times, and
 D = ceil((D_FLAG + E D_SNAP) / T) + 1. K T - D_SNAP is at least 2 because
-m T >= G_BOUND + 2 and K >= m + 1. As an example, N = 4 with T = 16, m = 5
+m T >= G_BOUND + 2, K >= m + 1 and T >= 16. As an example, N = 4 with T = 16, m = 5
 and K = 8 gives E = 2 and D = 19.
 
 The bounds assume a constant legal configuration with the scheduler enabled,

@@ -240,7 +240,7 @@ N = 64.
 The SymbiYosys runs of make formal prove the properties of the following
 table at N = 4. Every run is a full proof by k-induction, and the reach runs
 are cover searches that must reach every cover point. The runs and their
-assumptions are described in dv/formal/README.md.
+assumptions are described in the Formal Proofs notes, section 1.
 
 =========================  ==========================================================
 Run                        Property

@@ -219,9 +219,10 @@ module rz_regs
   // ---------------------------------------------------------------------------
   // Event stage
   // ---------------------------------------------------------------------------
-  // Every counted event and every error passes through this one register, so
+  // Every count and every ERR_STATUS bit passes through this one register, so
   // the per-input events reach the counter adders as short counts, and each
-  // error sets its ERR_STATUS bit and counts from the same staged value.
+  // error sets its bit and counts from the same staged value. The underflow
+  // capture takes the unstaged event and is valid one cycle earlier.
   function automatic logic [POPCOUNT_W-1:0] popcount(input logic [N_PORTS-1:0] bits);
     logic [POPCOUNT_W-1:0] sum;
     sum = '0;

@@ -69,8 +69,9 @@ module rz_voq_state
   // ---------------------------------------------------------------------------
   // Weight-change reinsertion
   // ---------------------------------------------------------------------------
-  // The sweep ignores the backlog for two passes after a weight change. The
-  // skipped snapshot leaves at least a frame for the extra entries to drain.
+  // The sweep ignores the backlog in the cycle of a weight change and the
+  // 2N + 2 cycles after it. The skipped snapshot leaves at least a frame for
+  // the extra entries to drain.
   localparam int RESORT_CYCLES = 2 * N_PORTS + 2;
   localparam int RESORT_W = $clog2(RESORT_CYCLES + 1);
 

@@ -96,6 +96,10 @@ module rz_reconfig_seq_checker
     fab_cmd_tag_o
   };
 
+  // The counter clear of the registers relies on this one-cycle lag
+  a_command_event_lag :
+  assert property (1'b1 |=> events.command == $past(cmd_taken));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cmd_held_q   <= 1'b0;

@@ -318,7 +318,10 @@ module rz_voq_state_checker
     end
   end
 
-  // Sorter backlog of section 7.2, for the backpressure it allows
+  // Sorter backlog of section 7.2, for the backpressure it allows. A full
+  // backlog beyond this model lengthens the flag window, because the VOQ unit
+  // testbench drives backlog_full at random. At the top level the sorter
+  // checker asserts backlog_full against the sorter's own dirty count.
   logic [N_PORTS-1:0][ N_PORTS-1:0] dirty_q;
   logic [N_PORTS-1:0][   DIRTY_W:0] dirty_count;
   logic [N_PORTS-1:0]               backlog_excess;
