@@ -222,17 +222,16 @@ and toggle coverage are not measured.
 ======================  ==================  ==================  ===============
 Measure                 Points              Before exclusions   Target
 ======================  ==================  ==================  ===============
-Line                    298 of 298, 100 %   298 of 319, 93.4 %  90 %
-Branch                  315 of 315, 100 %   315 of 316, 99.7 %  90 %
+Line                    301 of 301, 100 %   301 of 307, 98.0 %  90 %
+Branch                  321 of 321, 100 %   321 of 322, 99.7 %  90 %
 Cover points            37 of 37 hit        37 of 37 hit        Every one
 ======================  ==================  ==================  ===============
 
 Every unit reaches 100 % of its line and branch points after the exclusions.
-Before them the lowest units are rz_regs (47 of 58 line points), rz_greedy_lane
-(15 of 18), rz_greedy_matcher (26 of 29), rz_iter_matcher (40 of 44) and
-rz_weight_sorter (29 of 30 branch points). The stale-grant cover point is hit
-only by the VOQ unit tests, because the top-level test of stale grants runs at
-N = 64.
+Before them the lowest units are rz_greedy_lane (15 of 18 line points),
+rz_greedy_matcher (26 of 29) and rz_sort_lane (25 of 26 branch points). The
+stale-grant cover point is hit only by the VOQ unit tests, because the
+top-level test of stale grants runs at N = 64.
 
 5 Proofs
 ========

@@ -302,8 +302,11 @@ module rz_voq_state_checker
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      service_stamp_q <= '0;
-      head_stamp_q    <= '0;
+      // Cleared row by row to stay within Verilator's replication limit at N = 64
+      for (int i = 0; i < N_PORTS; i++) begin
+        service_stamp_q[i] <= '0;
+        head_stamp_q[i]    <= '0;
+      end
     end else begin
       for (int i = 0; i < N_PORTS; i++) begin
         for (int j = 0; j < N_PORTS; j++) begin
@@ -454,7 +457,9 @@ module rz_voq_state_checker
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      open_q <= '0;
+      for (int i = 0; i < N_PORTS; i++) begin
+        open_q[i] <= '0;
+      end
     end else begin
       open_q        <= open;
       elapsed_q     <= elapsed;
