@@ -109,7 +109,8 @@ FORCE:
 # -----------------------------------------------------------------------------
 LINT_PARTS     := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-verilator-$(b)-checkers \
                     lint-slang-$(b) lint-slang-$(b)-checkers)
-ELAB_PARTS      = $(foreach b,$(ELAB_BUILDS),elab-$(b))
+ELAB_BUILDS    := small formal
+ELAB_PARTS     := $(foreach b,$(ELAB_BUILDS),elab-$(b))
 TEST_PARTS     := test-header test-model test-runs test-half-max-traces test-half-max-random \
                   test-polling
 COVERAGE_PARTS := coverage-merge
@@ -150,10 +151,9 @@ lint-slang-%:
 # The N x N loops of the large build exceed read_slang's default unroll limit
 SLANG_UNROLL := --unroll-limit 1000000
 
-# The large build needs over 14 GB and 20 minutes to elaborate, so CI
+# The large build needs about 16 GB and 15 minutes to elaborate, so CI
 # elaborates the small and formal builds, which hold every unit, and
 # elab-large runs before a release.
-ELAB_BUILDS := small formal
 
 elab: $(ELAB_PARTS)
 	$(call verdicts,$(ELAB_PARTS))
