@@ -129,7 +129,7 @@ are the worst seen in those runs, not proofs.
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (301 of 301 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.0 % and 99.7 % before them; 37 of 37 cover points hit. N = 64 builds are not instrumented |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 882 s and 15.7 GB peak |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | See the table below. rz_iter_matcher fails by 1,601.6 ps |
-| CI on a clean clone, eight cores | .ci/run | 43 minutes with eight job slots, over the half-hour aim; the N = 64 build (12 minutes) and its target runs (12 to 20 minutes each) are the longest chain. The elaboration parts did not run in that pass and were run on their own afterwards |
+| CI on a clean clone, eight cores | .ci/run | 43 minutes with eight job slots, over the half-hour aim, the N = 64 build (12 minutes) and its target runs (12 to 20 minutes each) being the longest chain. That run was of the commit before the last fixes to the VOQ checker and to the CI elaboration parts. Every part passed except the large-build Verilator lint with checkers, and the two elaboration parts, which did not start. Both were run again on their own after the fixes, with make lint and make elab, and passed |
 
 ## Timing at N = 64
 
