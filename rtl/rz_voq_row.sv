@@ -443,8 +443,8 @@ module rz_voq_row
   // start, and one report change and one flag change per visiting cycle.
   // Every further greedy snapshot in the window adds its hold and freeze and
   // refills the backlog, which D_SNAP = (G_BOUND + 8) + 8 = 3N + 80 covers.
-  // A weight change costs nothing, because the backlog is ignored for two
-  // passes after it.
+  // A weight change costs nothing, because the backlog is ignored in its
+  // cycle and the 2N + 2 cycles after it.
   logic [PORT_W-1:0] track_index;
   logic              service_touch;
   logic              head_touch;
