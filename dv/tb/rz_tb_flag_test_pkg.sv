@@ -434,7 +434,6 @@ package rz_tb_flag_test_pkg;
       int     frame_len;
       int     frame_cycles;
       int     reach_slots;
-      int     extra;
       int     longest;
       int     fill_cells;
       longint first_abs;
@@ -451,14 +450,12 @@ package rz_tb_flag_test_pkg;
       frame_cycles = frame_len * slot_len;
       if (frame_cycles >= d_flag(n_ports) + g_bound(n_ports) + 8)
         $fatal(1, "frame of %0d cycles lengthens no flag window", frame_cycles);
-      extra = ceil_div(d_flag(n_ports) + g_bound(n_ports) + 8 - frame_cycles,
-                       frame_cycles - d_snap(n_ports));
-      longest = d_flag(n_ports) + extra * d_snap(n_ports);
       reach_slots = ceil_div(d_flag(n_ports), slot_len);
       fill_cells = 64;
 
       cfg = make_config(MODE_GREEDY, WEIGHT_LENGTH, slot_len, frame_len, 1, lookahead);
       cfg.age_limit = 16'(frame_len);
+      longest = int'(flag_window_cycles(cfg, n_ports));
 
       flags.on = 1;
       flags.age_limit = int'(cfg.age_limit);

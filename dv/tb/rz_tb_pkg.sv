@@ -247,21 +247,23 @@ package rz_tb_pkg;
     return g_bound(n_ports) + 16;
   endfunction
 
-  // Latest delay of a flag in slots, with the lengthened windows of short
-  // greedy frames
-  function automatic longint flag_delay_slots(cfg_t cfg, int n_ports);
-    longint t;
+  // Longest flag window in cycles, lengthened in short greedy frames
+  function automatic longint flag_window_cycles(cfg_t cfg, int n_ports);
     longint frame;
     longint reach;
     longint extra;
-    t     = longint'(cfg.slot_len);
-    frame = longint'(cfg.frame_len) * t;
+    frame = longint'(cfg.frame_len) * longint'(cfg.slot_len);
     reach = longint'(d_flag(n_ports) + g_bound(n_ports) + 8);
     extra = 0;
     if (int'(cfg.mode) == MODE_GREEDY && frame < reach) begin
       extra = ceil_div(reach - frame, frame - longint'(d_snap(n_ports)));
     end
-    return ceil_div(longint'(d_flag(n_ports)) + extra * longint'(d_snap(n_ports)), t) + 1;
+    return longint'(d_flag(n_ports)) + extra * longint'(d_snap(n_ports));
+  endfunction
+
+  // Latest delay of a flag in slots
+  function automatic longint flag_delay_slots(cfg_t cfg, int n_ports);
+    return ceil_div(flag_window_cycles(cfg, n_ports), longint'(cfg.slot_len)) + 1;
   endfunction
 
   // Legality rules of the shadow set
