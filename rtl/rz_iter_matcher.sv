@@ -104,6 +104,7 @@ module rz_iter_matcher
   // Tie-break LFSR
   // ---------------------------------------------------------------------------
   logic [LFSR_W-1:0] lfsr_q;
+  logic [LFSR_W-1:0] lfsr_d;
   logic [LFSR_W-1:0] seed_q;
   logic              reload_q;
 
@@ -111,20 +112,31 @@ module rz_iter_matcher
     return (state >> 1) ^ (state[0] ? LFSR_TAPS : '0);
   endfunction
 
-  // A reload wins over an advance in the same cycle.
+  // The reset is part of the next state, so that the selections' copies of
+  // the state follow it without a reset of their own. A reload wins over an
+  // advance in the same cycle.
+  always_comb begin
+    lfsr_d = lfsr_q;
+    if (!rst_ni) begin
+      lfsr_d = '0;
+    end else if (reload_q || (cfg.cfg.lfsr_seed != seed_q)) begin
+      lfsr_d = cfg.cfg.lfsr_seed;
+    end else if (advance) begin
+      lfsr_d = lfsr_next(lfsr_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lfsr_q <= lfsr_d;
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lfsr_q   <= '0;
       seed_q   <= '0;
       reload_q <= 1'b1;
     end else begin
       seed_q   <= cfg.cfg.lfsr_seed;
       reload_q <= 1'b0;
-      if (reload_q || (cfg.cfg.lfsr_seed != seed_q)) begin
-        lfsr_q <= cfg.cfg.lfsr_seed;
-      end else if (advance) begin
-        lfsr_q <= lfsr_next(lfsr_q);
-      end
     end
   end
 
@@ -147,12 +159,14 @@ module rz_iter_matcher
   // Pair (i, j) draws random field (i + j) mod 8 in both steps. Each port gets
   // the LFSR state rotated by its own index, so that its selection reads field
   // (slot mod 8) with fixed wiring. Below eight ports only N fields are read.
+  // The selections register their own copy of the rotated next state, because
+  // one LFSR register would drive about 2,000 tree inputs at N = 64.
   localparam int FIELDS = (N_PORTS < RAND_FIELDS) ? N_PORTS : RAND_FIELDS;
 
-  logic [N_PORTS-1:0][FIELDS-1:0][RAND_W-1:0] random_word;
+  logic [N_PORTS-1:0][FIELDS-1:0][RAND_W-1:0] random_next;
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_random
-    assign random_word[port] = (FIELDS * RAND_W)'({lfsr_q, lfsr_q} >> (RAND_W * (port % RAND_FIELDS)));
+    assign random_next[port] = (FIELDS * RAND_W)'({lfsr_d, lfsr_d} >> (RAND_W * (port % RAND_FIELDS)));
   end
 
   // ---------------------------------------------------------------------------
@@ -175,18 +189,18 @@ module rz_iter_matcher
         .N_PORTS(N_PORTS),
         .RADIX_W(RADIX_W)
     ) u_select (
-        .clk_i       (clk_i),
-        .accept_i    (accept_step),
-        .load_i      (level_load),
-        .column_key_i(column_key),
-        .in_free_i   (in_free_q),
-        .out_free_i  (out_free_q[port]),
-        .row_key_i   (bank_q[port]),
-        .granted_i   (granted),
-        .random_i    (random_word[port]),
-        .win_hot_o   (win_hot[port]),
-        .taken_o     (input_taken[port]),
-        .index_o     (win_index[port])
+        .clk_i        (clk_i),
+        .accept_i     (accept_step),
+        .load_i       (level_load),
+        .column_key_i (column_key),
+        .in_free_i    (in_free_q),
+        .out_free_i   (out_free_q[port]),
+        .row_key_i    (bank_q[port]),
+        .granted_i    (granted),
+        .random_next_i(random_next[port]),
+        .win_hot_o    (win_hot[port]),
+        .taken_o      (input_taken[port]),
+        .index_o      (win_index[port])
     );
   end
 

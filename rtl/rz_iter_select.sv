@@ -26,13 +26,23 @@ module rz_iter_select
     input rz_key_t [N_PORTS-1:0] row_key_i,
     input logic    [N_PORTS-1:0] granted_i,
 
-    input logic [FIELDS-1:0][RAND_W-1:0] random_i,
+    // Next tie-break fields of this port
+    input logic [FIELDS-1:0][RAND_W-1:0] random_next_i,
 
     // Grant of this output, then accept of this input
     output logic [N_PORTS-1:0] win_hot_o,
     output logic               taken_o,
     output logic [ PORT_W-1:0] index_o
 );
+
+  // ---------------------------------------------------------------------------
+  // Tie-break fields
+  // ---------------------------------------------------------------------------
+  logic [FIELDS-1:0][RAND_W-1:0] random_q;
+
+  always_ff @(posedge clk_i) begin
+    random_q <= random_next_i;
+  end
 
   // ---------------------------------------------------------------------------
   // Leaves
@@ -48,7 +58,7 @@ module rz_iter_select
     assign request[slot]    = column_key_i[slot].nonempty && in_free_i[slot] && out_free_i;
     assign leaf_valid[slot] = accept_i ? granted_i[slot] : request[slot];
     assign leaf_key[slot]   = accept_i ? row_key_i[slot] : column_key_i[slot];
-    assign random[slot]     = random_i[slot%FIELDS];
+    assign random[slot]     = random_q[slot%FIELDS];
   end
 
   // ---------------------------------------------------------------------------
