@@ -21,7 +21,8 @@ fabric time. Rows D1 to D4 come from a later reading of the RTL and from the
 register proofs, and were reviewed the same way. Rows D5 to D11 come from the
 release work: the flag deadline worked through on paper, the register tests
 and proofs, and the synthesis of the per-port modules. Each was checked with
-its failing case, and none had a separate review.
+its failing case, and none had a separate review. Section numbers refer to the
+Interface Specification.
 
 .. list-table::
    :header-rows: 1
@@ -109,13 +110,13 @@ its failing case, and none had a separate review.
      - High
      - AGE_LIMIT and SERVICE_CAP must be at least 1, checked at apply time.
        The starvation guard is always on.
-     - Top test illegal_cfg (listed as a known issue)
+     - Top test illegal_cfg
    * - R10
      - One-cycle sorter reinsertion at N 64 added up to 2.3 to 2.95 ns against
        2.35 ns.
      - Medium
      - Two-stage reinsertion (fetch, then insert) at one entry per cycle.
-     - Sorter unit test (two-stage insert at one entry per cycle); timing by make synth
+     - Sorter unit test (two-stage insert at one entry per cycle); timing by make synth-units
    * - R11
      - Asynchronous mode at N 64 and load 0.9 leaves about 4.5 % of outputs
        free, so a released input's first request usually fails. The plan's
@@ -131,7 +132,8 @@ its failing case, and none had a separate review.
      - Medium
      - Stamp keys remove the age subtractors and one tree bank serves grant
        and accept. Layout runs at reduced size or unit by unit.
-     - make synth and make pnr figures in the README
+     - make synth-units at N = 64. make pnr at N = 4 has not been run on this
+       release's RTL
    * - R13
      - Throughput at N 64 from empty VOQs needed about 74 frames, and the
        asynchronous delay at N 64 about 3.7 million cycles, over the CI time.
@@ -209,7 +211,8 @@ its failing case, and none had a separate review.
      - Medium
      - A reset raises no change notice, since the sorter is reset with the
        rows.
-     - Top test reset_first_access; gate-level reset check of one cycle
+     - Top test reset_first_access; gate-level reset check of one cycle (make
+       gate, not run on this release's RTL)
    * - D3
      - A shadow write completes in the boundary cycle that clears ENABLE. No
        boundary follows while disabled, so the rule that such a write waits

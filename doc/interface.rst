@@ -30,23 +30,23 @@ N_PORTS        64     16     4       Inputs and outputs
 PORT_W         6      4      2       Port index width, clog2(N_PORTS)
 ITERATIONS     6      4      2       Iterative rounds, clog2(N_PORTS)
 OCC_W          16     16     16      Occupancy width, saturating
-AGE_W          16     16     16      Age width; slot counter and stamps are AGE_W + 1 bits
+AGE_W          16     16     16      Age width, with slot counter and stamps of AGE_W + 1 bits
 TAG_W          6      6      6       Fabric command tag width
 =============  =====  =====  ======  ===========================================
 
 The following constants are fixed in every build.
 
-================  ==========  ====================================================
-Constant          Value       Meaning
-================  ==========  ====================================================
-MIN_SLOT_LEN      16          Shortest legal slot in cycles
-BACKLOG_LIMIT     4           Sorter backlog per input at which reports stop
-SAT_AGE           61440       Stamp age at which a stamp counts as saturated
-G_BOUND           3N + 64     Greedy matcher latency bound in cycles (256 at N = 64)
-I_BOUND           7 ITER + 6  Iterative matcher latency bound in cycles (48 at N = 64)
-D_FLAG            6N + 80     Latest setting of a VOQ flag, in cycles (section 5.4)
-D_SNAP            3N + 80     Lengthening of the flag window per further greedy snapshot, G_BOUND + 16 (section 5.4)
-================  ==========  ====================================================
+================  ================  ====================================================
+Constant          Value             Meaning
+================  ================  ====================================================
+MIN_SLOT_LEN      16                Shortest legal slot in cycles
+BACKLOG_LIMIT     4                 Sorter backlog per input at which reports stop
+SAT_AGE           61440             Stamp age at which a stamp counts as saturated
+G_BOUND           3N + 64           Greedy matcher latency bound in cycles (256 at N = 64)
+I_BOUND           7 ITERATIONS + 6  Iterative matcher latency bound in cycles (48 at N = 64)
+D_FLAG            6N + 80           Latest setting of a VOQ flag, in cycles (section 5.4)
+D_SNAP            3N + 80           Lengthening of the flag window per further greedy snapshot, G_BOUND + 16 (section 5.4)
+================  ================  ====================================================
 
 2 Ports
 =======
@@ -106,8 +106,7 @@ carries one acknowledgment.
 A slot lasts SLOT_LEN cycles. The first cycle of a slot is its boundary, in
 which slot_start_o is high and slot_count_o shows the new slot number. The
 first boundary is the second cycle in which rst_ni is high, with slot number
-0. Slot
-numbers count up by one and wrap at 2^17.
+0. Slot numbers count up by one and wrap at 2^17.
 
 A frame lasts K slots. While the scheduler is enabled, every K-th boundary is
 a frame boundary, marked by frame_start_o. The slots of a frame are numbered
@@ -125,7 +124,7 @@ following table.
 =======  ======================================================================
 Cycle    Event
 =======  ======================================================================
-B        Connection map and busy state change; a pending fabric command is presented
+B        Connection map and busy state change, and a pending fabric command is presented
 B + 1    Serve cycle S: each connected, unbusy input is served (section 6)
 B + 2    Grants appear on grant_valid_o and grant_port_o for one cycle
 B + 8    Latest cycle of the asynchronous round's decision (section 9)
@@ -182,8 +181,9 @@ low in the following cases, and high otherwise.
   and never covers a serve cycle.
 * The sorter backlog of that input is at BACKLOG_LIMIT (section 7.2).
 
-s_rep_tready_o can be high from the first cycle after reset ends. A line card
-must not infer a reset from a low tready; it uses rep_resync_o.
+s_rep_tready_o can be high from the first cycle after reset ends. A low
+tready never signals a reset to a line card, which learns of a reset from
+rep_resync_o.
 
 4.3 Resynchronization
 ---------------------
@@ -625,8 +625,8 @@ boundary. The full map then goes out as a command with both masks all ones.
 
 The registers are reached over APB4 with no wait states. Addresses are byte
 addresses of 32-bit registers. pstrb_i masks the bytes of a write. A read of
-an unmapped address returns 0 and a write to an unmapped address or to a
-read-only register is ignored; both raise pslverr_o. The register map is
+an unmapped address returns 0, and a write to an unmapped address or to a
+read-only register is ignored. Both raise pslverr_o. The register map is
 given in the following table.
 
 =======  =================  ======  ============  ===============================================
@@ -635,7 +635,7 @@ Offset   Name               Access  Reset         Description
 0x000    ID                 RO      0x525A0100    Identifier [31:16], version major [15:8], minor [7:0]
 0x004    PARAM              RO      build         N_PORTS [7:0], ITERATIONS [11:8], TAG_W [15:12]
 0x008    CTRL               RW      0x00000000    ENABLE [0], MODE [2:1], WEIGHT [3]
-0x00C    COMMAND            WO      -             RESEND [0], CLEAR_COUNTERS [1]; reads 0
+0x00C    COMMAND            WO      -             RESEND [0], CLEAR_COUNTERS [1], reads as 0
 0x010    SLOT_LEN           RW      16            Slot length in cycles [15:0]
 0x014    FRAME_LEN          RW      200           Frame length K in slots [15:0]
 0x018    GUARD_LEN          RW      10            Guard L in slots [15:0]
@@ -704,9 +704,8 @@ LFSR_SEED /= 0                                                      LFSR does no
 -------------------------
 
 Every error sets its bit in ERR_STATUS and increments its counter, two cycles
-after the event at the latest. Writing 1 to
-a bit clears it. A bit set by an error in the cycle of its clearing write
-stays set. irq_o is high while any bit of ERR_STATUS AND ERR_IRQ_EN is set,
+after the event at the latest. Writing 1 to a bit clears it. A bit set by an
+error in the cycle of its clearing write stays set. irq_o is high while any bit of ERR_STATUS AND ERR_IRQ_EN is set,
 one cycle after the bit changes. The bits are listed in the following table.
 
 ====  =============  ===================================================
@@ -784,8 +783,8 @@ Case                                                          Outcome
 ============================================================  ==================================================
 Discard, serve and arrival on one VOQ in one cycle            Discard, then serve, then arrival (section 4.4)
 Discard waiting while a grant empties its VOQ                 Stale-grant event when within the margin (4.5)
-Report for a port that is busy                                Accepted as usual; the VOQ is not served until
-                                                              the port leaves the busy state
+Report for a port that is busy                                Accepted as usual, and the VOQ is not served
+                                                              until the port leaves the busy state
 Report during the snapshot hold                               Not accepted (tready low) until the hold ends
 Head report in the cycle its VOQ empties                      Dropped, no error
 Command presented and acknowledgment in one cycle             Acknowledgment handled against the commands
@@ -795,7 +794,7 @@ Matching delivered in the frame boundary cycle                Late, dropped
 Register write completing in a frame boundary cycle           Applied at the next frame boundary
 Error and ERR_STATUS clearing write in one cycle              The bit stays set
 Underflow errors of several inputs in one cycle               UNDERFLOW_CAPTURE keeps the lowest input (4.5)
-Counted event in the cycle of a CLEAR_COUNTERS write          Not counted; counted from the next cycle (11.5)
+Counted event in the cycle of a CLEAR_COUNTERS write          Not counted, unlike the events of later cycles (11.5)
 RESEND and an ordinary change at one boundary                 One command with all masks set
 Release and grant to the released output in one slot          The released input and output take part in the
                                                               same slot's round

@@ -101,7 +101,8 @@ only at N = 64, which is not instrumented (section 4.1).
    * - Underflow capture and the counter clear boundary
      - Top underflow_two_inputs, clear_counters_event
      - None defined for the register unit
-   * - Wait bound of section 14 in each mode under saturated load
+   * - Wait bound of the Interface Specification, section 14, in each mode
+       under saturated load
      - Top wait_bound_greedy, wait_bound_iter, wait_bound_async, and the
        per-cell check of every top test that enables it
      - None
@@ -170,13 +171,14 @@ design files of rtl/ are instrumented. The testbenches and the checkers get no
 line or branch points, and the checkers' cover properties are counted as user
 points.
 
-make coverage merges the data of the last make test with verilator_coverage,
-so it runs after make test and builds nothing itself. Each point is keyed by
-its module and source position before the merge, so a line counts as covered
-when any test reached it in any instance and at any size. The summary, the
-annotated sources and the list of uncovered lines are written below the build
-folder. The target fails when a run's data is missing. A test listed as a
-known issue is counted when its run leaves data, and is reported as not
+make coverage merges the data of the instrumented runs with
+verilator_coverage. It depends on those runs, so called alone it builds and
+runs them, and under make ci it shares them with make test. Each point is
+keyed by its module and source position before the merge, so a line counts as
+covered when any test reached it in any instance and at any size. The summary,
+the annotated sources and the list of uncovered lines are written below the
+build folder. The target fails when a run's data is missing. A test listed as
+a known issue is counted when its run leaves data, and is reported as not
 counted when it does not.
 
 The N = 64 builds are not instrumented, because their build and runs already
@@ -239,7 +241,8 @@ top-level test of stale grants runs at N = 64.
 The SymbiYosys runs of make formal prove the properties of the following
 table at N = 4. Every run is a full proof by k-induction, and the reach runs
 are cover searches that must reach every cover point. The runs and their
-assumptions are described in the Formal Proofs notes, section 1.
+assumptions are described in the Formal Proofs notes, sections 3 and 4.
+Section numbers in the table refer to the Interface Specification.
 
 =========================  ==========================================================
 Run                        Property
@@ -253,9 +256,12 @@ progress.async, .seq       The progress bounds of section 14.4
 sorter_order.main          The sorted lists follow the key order of section 5.2
 flag_deadline.*            The flag deadline of section 5.4 with K = 6, 8 and 12,
                            including windows lengthened by D_SNAP
-registers.apply, .status   Shadow apply, legality and STATUS.PENDING
-registers.error_timing     Error status and counter timing of section 11.4
-registers.response         APB4 response, read data, irq_o and UNDERFLOW_CAPTURE
+registers.apply            Shadow apply, legality and the raising of the CFG error
+registers.status           ERR_STATUS bits set two cycles after each error event, and
+                           cleared by writing 1 (section 11.4)
+registers.error_timing     ERR_STATUS.CFG set two cycles after a failing check (section 11.4)
+registers.response         APB4 response, read data including STATUS.PENDING, irq_o and
+                           UNDERFLOW_CAPTURE
 registers.counters         The counter clear boundary of section 11.5
 reach.*                    Cover points of each harness, including a flag window
                            with a snapshot and the counter clear next to events
