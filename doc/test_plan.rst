@@ -14,6 +14,19 @@ models through the flat ports of rz_top, and the Python reference model checks
 the grant and command trace of every top-level test. Every test runs on a
 fixed seed with a readable name.
 
+In asynchronous mode the rematch monitor of the top-level testbench keeps its
+own copy of the arbitration state of section 9.1 of the interface
+specification (locks, grant counts, reservations, pointers and output states)
+from reset. In every round it applies the lock checks and the request-grant
+round of section 9.2 to the engine's inputs of that slot: the serve result,
+the busy ports and the nonempty and urgent flags of the VOQ keys. It then
+compares the predicted releases with the engine's release events and the
+predicted new connections with the connect strobe. A lock on the input's own
+connection sends no connection and no command (section 9.3), so the engine
+link shows it exactly as it shows a refused request. The monitor tells the two
+apart by its own prediction, and a wrong outcome shows at the next release or
+connection that depends on it. Any mismatch fails the test.
+
 The test lists are given in the following table.
 
 =====================  ==================================================  =============
@@ -76,6 +89,13 @@ only at N = 64, which is not instrumented (section 4.1).
      - Unit async_all; top async_heavy, target_async_rematch (release
        monitor)
      - c_async_release
+   * - Asynchronous rounds against the rules of section 9.2, and the outcome
+       of each released input (locked elsewhere, locked again on its own
+       connection, refused, no request, switched)
+     - Top async_relock, async_heavy, async_mean_delay, wait_bound_async,
+       mode_switch, reset_mid_traffic (round check of the rematch monitor in
+       every top test)
+     - c_async_release, c_async_kept_connection
    * - Partial reconfiguration, command backpressure and tag window
      - Unit seq_all; top fabric_not_ready
      - c_partial_command, c_cmd_stalled, c_cmd_window_full

@@ -470,6 +470,23 @@ package rz_tb_pkg;
     longint                 releases_undecided                            = 0;
     longint                 locks_lost                                    = 0;
 
+    // Asynchronous rounds checked by the rematch monitor
+    longint                 rounds_checked                                = 0;
+    longint                 round_mismatches                              = 0;
+    longint                 rounds_undecided                              = 0;
+    longint                 key_disagreements                             = 0;
+    longint                 early_search_unknown                          = 0;
+    longint                 cap_expiries_inferred                         = 0;
+    longint                 relocks_predicted                             = 0;
+    longint                 relocks_connected                             = 0;
+
+    // Outcome of each released input in its own round
+    longint                 released_relocked                             = 0;
+    longint                 released_moved                                = 0;
+    longint                 released_refused                              = 0;
+    longint                 released_no_request                           = 0;
+    longint                 released_switched                             = 0;
+
     // Published by the line cards for the test sequences
     int                     cells_held           [MAX_PORTS];
     int                     reports_waiting      [MAX_PORTS];

@@ -614,7 +614,41 @@ package rz_tb_test_pkg;
       result("bound_smallest_slots", $sformatf("%0d", shared.bound_smallest));
       result("bound_closest_wait_slots", $sformatf("%0d", shared.bound_closest_wait));
       result("bound_closest_bound_slots", $sformatf("%0d", shared.bound_closest_limit));
+      report_rounds();
     endtask
+
+    // Asynchronous rounds checked by the rematch monitor against the rules of
+    // section 9.2, and the outcome of every released input in its own round
+    function void report_rounds();
+      result("async_rounds_checked", $sformatf("%0d", shared.rounds_checked));
+      result("async_round_mismatches", $sformatf("%0d", shared.round_mismatches));
+      result("async_rounds_undecided", $sformatf("%0d", shared.rounds_undecided));
+      result("async_key_disagreements", $sformatf("%0d", shared.key_disagreements));
+      result("async_early_search_unknown", $sformatf("%0d", shared.early_search_unknown));
+      result("async_releases_inferred", $sformatf("%0d", shared.releases_inferred));
+      result("async_releases_reported", $sformatf("%0d", shared.releases_reported));
+      result("async_cap_expiries_inferred", $sformatf("%0d", shared.cap_expiries_inferred));
+      result("async_released_relocked", $sformatf("%0d", shared.released_relocked));
+      result("async_released_moved", $sformatf("%0d", shared.released_moved));
+      result("async_released_refused", $sformatf("%0d", shared.released_refused));
+      result("async_released_no_request", $sformatf("%0d", shared.released_no_request));
+      result("async_released_switched", $sformatf("%0d", shared.released_switched));
+      result("async_relocks_predicted", $sformatf("%0d", shared.relocks_predicted));
+      result("async_relocks_connected", $sformatf("%0d", shared.relocks_connected));
+      if (shared.round_mismatches > 0)
+        $fatal(
+            1,
+            "%0d asynchronous round mismatches in %0d rounds (see the rz_tb_rematch lines)",
+            shared.round_mismatches,
+            shared.rounds_checked
+        );
+      if (shared.early_search_unknown > 0)
+        $fatal(
+            1,
+            "%0d early searches the rematch monitor could not decide",
+            shared.early_search_unknown
+        );
+    endfunction
 
     // -------------------------------------------------------------------------
     // Measurements
@@ -1224,6 +1258,28 @@ package rz_tb_test_pkg;
       finish_run();
     endtask
 
+    // Mostly diagonal traffic and a small service cap, so that an input often
+    // reaches the cap with only its own VOQ left and locks its own connection
+    // again in the round of its release. No command shows such a lock.
+    task test_async_relock();
+      cfg_t cfg;
+      bring_up();
+      cfg = small_config(MODE_ASYNC, WEIGHT_LENGTH);
+      cfg.service_cap = 16'd4;
+      cfg.age_limit = 16'd256;
+      program_config(cfg);
+      fabric_in_time(2);
+      set_traffic(0.8, PATTERN_DIAGONAL);
+      enable_scheduler(MODE_ASYNC, WEIGHT_LENGTH);
+      wait_slots(1000);
+      report_decision("async_relock");
+      if (shared.released_relocked == 0)
+        $fatal(1, "async_relock: no released input locked its own connection again");
+      if (shared.released_refused == 0)
+        $fatal(1, "async_relock: no released input was refused in its round");
+      finish_run();
+    endtask
+
     // Exhaustive service as in the polling analysis: no service cap, no early
     // search and no urgent requests within the run. Arrivals go on past the
     // measured window, then the queues drain so that every measured cell is
@@ -1730,6 +1786,7 @@ package rz_tb_test_pkg;
         "iter_equal_weights":       test_equal_weights(MODE_ITERATIVE);
         "async_heavy":              test_async(0.95, 4, 16, 1);
         "async_mean_delay":         test_async_mean_delay();
+        "async_relock":             test_async_relock();
         "err_reports":              test_err_reports();
         "err_stale_grant":          test_err_stale_grant();
         "target_greedy_latency":    test_target_latency(MODE_GREEDY);

@@ -221,8 +221,8 @@ module tb_rz_top;
       .active_cfg_o (active_cfg)
   );
 
-  // The monitor reads the serve bus and engine link inside the block. A
-  // netlist has neither, so the gate-level build leaves the monitor out.
+  // The monitor reads the serve bus, keys and engine link inside the block.
+  // A netlist has none of them, so the gate-level build leaves it out.
 `ifndef GATE_LEVEL
   rz_tb_rematch #(
       .N_PORTS(N_PORTS)
@@ -237,11 +237,13 @@ module tb_rz_top;
       .serve_granted_i       (u_dut.serve_bus.granted),
       .serve_granted_output_i(u_dut.serve_bus.granted_output),
       .serve_occupancy_i     (u_dut.serve_bus.occupancy),
+      .key_i                 (u_dut.key_bus.key),
       .async_active_i        (u_dut.async_bus.active),
       .load_locks_i          (u_dut.async_bus.load_locks),
       .conn_valid_i          (u_dut.async_bus.conn_valid),
       .conn_output_i         (u_dut.async_bus.conn_output),
       .in_busy_i             (u_dut.async_bus.in_busy),
+      .out_busy_i            (u_dut.async_bus.out_busy),
       .connect_valid_i       (u_dut.async_bus.connect_valid),
       .connect_i             (u_dut.async_bus.connect),
       .connect_output_i      (u_dut.async_bus.connect_output),
