@@ -1,0 +1,476 @@
+// =============================================================================
+// rz_tb_seq_test_pkg.sv : Reconfiguration sequencer corner tests
+// =============================================================================
+
+package rz_tb_seq_test_pkg;
+
+  import rz_tb_pkg::*;
+  import rz_tb_test_pkg::*;
+  import rz_tb_flag_test_pkg::*;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  // Tag window of the fabric command channel
+  localparam int WINDOW_SIZE = 64;
+
+  class rz_tb_seq_test extends rz_tb_flag_test;
+
+    function new(virtual rz_tb_if vif, int n_ports, string test_name, string seed_name,
+                 string result_path);
+      super.new(vif, n_ports, test_name, seed_name, result_path);
+    endfunction
+
+    virtual task run_test();
+      case (test_name)
+        "resend_slot_end":        test_resend_slot_end();
+        "guard_rewrite_boundary": test_guard_rewrite_boundary();
+        "resend_window_full":     test_resend_window_full();
+        "resend_before_start":    test_resend_before_start();
+        "ack_timeout_count":      test_ack_timeout_count();
+        "late_ack_superseded":    test_late_ack_superseded();
+        "ack_timeout_same_cycle": test_ack_timeout_same_cycle();
+        default:                  super.run_test();
+      endcase
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Helpers
+    // -------------------------------------------------------------------------
+    function void expect_full_masks(string what);
+      for (int i = 0; i < n_ports; i++) begin
+        if (!shared.last_in_mask[i] || !shared.last_out_mask[i])
+          $fatal(1, "%s: command leaves port %0d out of its masks", what, i);
+      end
+    endfunction
+
+    // Waits for the next accepted command, at most the given number of slots
+    task wait_command(longint accepted_before, int slots, string what);
+      longint limit;
+      limit = now() + longint'(slots) * longint'(shared.active_cfg.slot_len);
+      while (shared.commands_since_reset == accepted_before) begin
+        next_cycle();
+        if (now() > limit) $fatal(1, "%s: no command within %0d slots", what, slots);
+      end
+    endtask
+
+    // COMMAND.RESEND completing the given number of cycles before a slot
+    // boundary B marks every port at B, so its command is presented and, with
+    // ready high, accepted at the boundary after B (sections 10.2 and 10.4).
+    task resend_before_boundary(int lead, string what);
+      longint slot_len;
+      longint boundary;
+      longint accepted_before;
+      longint expected;
+      wait_fabric_quiet();
+      wait_boundary();
+      slot_len = longint'(shared.active_cfg.slot_len);
+      boundary = shared.last_boundary + slot_len;
+      wait_until_cycle(boundary - lead - 1);
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      if (shared.apb_complete_cycle != boundary - lead)
+        $fatal(
+            1,
+            "%s: write completed in cycle %0d, wanted %0d",
+            what,
+            shared.apb_complete_cycle,
+            boundary - lead
+        );
+      expected = boundary + slot_len;
+      wait_command(accepted_before, 4, what);
+      result({what, "_write_cycle"}, $sformatf("%0d", shared.apb_complete_cycle));
+      result({what, "_accept_cycle"}, $sformatf("%0d", shared.last_accept_cycle));
+      result({what, "_expected_cycle"}, $sformatf("%0d", expected));
+      if (shared.last_accept_cycle != expected)
+        $fatal(
+            1,
+            "%s: RESEND written in cycle %0d, boundary %0d; command accepted in cycle %0d, expected %0d",
+            what,
+            shared.apb_complete_cycle,
+            boundary,
+            shared.last_accept_cycle,
+            expected
+        );
+      expect_full_masks(what);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // RESEND written in the last cycle of a slot
+    // -------------------------------------------------------------------------
+    task test_resend_slot_end();
+      cfg_t cfg;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      program_config(cfg);
+      fabric_in_time(0);
+      resend_before_boundary(2, "resend_two_before");
+      resend_before_boundary(1, "resend_last_cycle");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // GUARD_LEN raised at a frame boundary with a guard in progress
+    // -------------------------------------------------------------------------
+    // A resend is accepted at the boundary of slot F - 1 and acknowledged at
+    // once, with L = 2. L = 6 is applied at the frame boundary F. The new L
+    // governs the guards in progress (section 10.1) and the frame that starts
+    // at F (section 11.2), so no port leaves the busy state before the
+    // boundary of slot F - 1 + max(1, 6 - 1) = F + 4. The kept connections hold
+    // cells, so an earlier exit shows as a grant.
+    task test_guard_rewrite_boundary();
+      cfg_t   cfg;
+      cfg_t   next;
+      longint frame_at;
+      longint slot_len;
+      longint accepted_before;
+      longint acks_before;
+      longint first_free;
+      longint first_grant;
+      int     need;
+      int     kept;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      cfg.guard_len = 16'd2;
+      program_config(cfg);
+      fabric_in_time(0);
+      set_traffic(0.6, PATTERN_UNIFORM, 10);
+      enable_scheduler(MODE_GREEDY, WEIGHT_LENGTH);
+      cfg.enable = 1'b1;
+      wait_frames(3);
+      wait_fabric_quiet();
+
+      next = cfg;
+      next.guard_len = 16'd6;
+      write_shadows(next);
+      frame_at = next_frame_cycle();
+      slot_len = longint'(shared.active_cfg.slot_len);
+      if (now() > frame_at - longint'(cfg.lookahead + 1) * slot_len)
+        $fatal(1, "too late in the frame for the preload");
+
+      // Every held connection gets a backlog before the snapshot, so the
+      // matching keeps it at F and its input has cells to be granted
+      kept = 0;
+      for (int i = 0; i < n_ports; i++) begin
+        if (!shared.phys_valid[i]) continue;
+        preload(i, shared.phys_output[i], 40);
+        kept++;
+      end
+      wait_reports_sent();
+      result("guard_rewrite_backlogged_inputs", $sformatf("%0d", kept));
+      if (kept == 0) $fatal(1, "no connection held before the frame boundary");
+
+      wait_until_cycle(frame_at - 3 * slot_len + 4);
+      accepted_before = shared.commands_since_reset;
+      acks_before = shared.valid_acks;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 3, "guard_rewrite resend");
+      if (shared.last_accept_cycle != frame_at - slot_len)
+        $fatal(
+            1,
+            "resend accepted in cycle %0d, wanted the boundary %0d",
+            shared.last_accept_cycle,
+            frame_at - slot_len
+        );
+      expect_full_masks("guard_rewrite resend");
+      wait_until_cycle(frame_at - 1);
+      if (shared.valid_acks == acks_before) $fatal(1, "resend not acknowledged before the frame");
+
+      // Grants of slot s appear in cycle B(s) + 2
+      need = int'(next.guard_len) - 1;
+      first_free = frame_at - slot_len + longint'(need) * slot_len;
+      first_grant = -1;
+      while (now() < first_free + 2) begin
+        next_cycle();
+        if (vif.any_grant === 1'b1 && first_grant < 0) first_grant = now();
+      end
+      result("guard_rewrite_frame_cycle", $sformatf("%0d", frame_at));
+      result("guard_rewrite_first_free_boundary", $sformatf("%0d", first_free));
+      result("guard_rewrite_first_grant", $sformatf("%0d", first_grant));
+      if (first_grant >= 0)
+        $fatal(
+            1,
+            "grant in cycle %0d, L = %0d applied at %0d keeps every port busy until %0d",
+            first_grant,
+            next.guard_len,
+            frame_at,
+            first_free
+        );
+      wait_frames(2);
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // RESEND with a full window of lost commands
+    // -------------------------------------------------------------------------
+    // The fabric driver loses every command, as after a reset of its own, until
+    // 64 commands are outstanding. Once it answers again, a resend is the
+    // recovery that sections 10.3 and 10.4 give, and its command must go out.
+    task test_resend_window_full();
+      cfg_t   cfg;
+      longint accepted_before;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      program_config(cfg);
+      fabric_in_time(0);
+      wait_fabric_quiet();
+
+      shared.lose_all = 1;
+      for (int k = 0; k < WINDOW_SIZE; k++) begin
+        accepted_before = shared.commands_since_reset;
+        reg_write(REG_COMMAND, COMMAND_RESEND);
+        wait_command(accepted_before, 4, $sformatf("lost resend %0d", k));
+        wait_slots(1);
+      end
+      result("lost_commands", $sformatf("%0d", WINDOW_SIZE));
+
+      // The fabric answers again
+      shared.lose_all = 0;
+      wait_slots(2);
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 8, "resend with 64 lost commands outstanding");
+      expect_full_masks("recovery resend");
+      wait_fabric_quiet();
+      check_and_clear_error(ERR_SKIPPED_ACK, "lost commands skipped by the recovery");
+      check_and_clear_error(ERR_ACK_TIMEOUT, "acknowledgment timeout of the lost commands");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // RESEND before the start command
+    // -------------------------------------------------------------------------
+    // Section 10.4 places the start command at the boundary after the one of
+    // slot ACK_TIMEOUT, and section 12 ignores acknowledgments until then. A
+    // resend written in slot 2 after reset changes neither.
+    task test_resend_before_start();
+      logic   [31:0] acks;
+      longint        accepted_before;
+      longint        start_boundary;
+      int            timeout_slots;
+      int            slot;
+      string         problems        [$];
+      apply_reset(8);
+      timeout_slots = int'(shared.active_cfg.ack_timeout);
+
+      // Slot numbers count from 0 at the first boundary after reset
+      wait_boundary();
+      slot = 0;
+      repeat (2) begin
+        wait_boundary();
+        slot++;
+      end
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 4, "resend before the start command");
+      slot += 2;
+      expect_full_masks("resend before the start command");
+      wait_cycles(6);
+      reg_read(counter_addr(CNT_ACKS), acks);
+      result("acks_before_start", $sformatf("%0d", acks));
+      if (acks != 0)
+        problems.push_back($sformatf("ACKS = %0d before the start command, expected 0", acks));
+
+      accepted_before = shared.commands_since_reset;
+      while (slot < timeout_slots + 1) begin
+        wait_boundary();
+        slot++;
+      end
+      start_boundary = shared.last_boundary;
+      wait_cycles(2);
+      result("start_boundary", $sformatf("%0d", start_boundary));
+      if (shared.commands_since_reset == accepted_before ||
+          shared.last_accept_cycle != start_boundary)
+        problems.push_back($sformatf(
+                           "no start command at the boundary of slot %0d (cycle %0d), last in cycle %0d",
+                           timeout_slots + 1,
+                           start_boundary,
+                           shared.last_accept_cycle
+                           ));
+      foreach (problems[k]) $display("resend_before_start: %s", problems[k]);
+      if (problems.size() > 0) $fatal(1, "resend_before_start: %0d problems", problems.size());
+      expect_full_masks("start command");
+      wait_start_up();
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Acknowledgment timeout counted after a late acknowledgment at a boundary
+    // -------------------------------------------------------------------------
+    // Command C1 is acknowledged in time, exactly in the slot boundary cycle b0,
+    // while command C2 is still outstanding and its acknowledgment is lost.
+    // b0 carries a valid acknowledgment, so with ACK_TIMEOUT = 4 the boundaries
+    // b0 + 1 to b0 + 4 slots pass without one, and the timeout is raised at
+    // b0 + 4 slots and not earlier (section 10.3).
+    task test_ack_timeout_count();
+      cfg_t          cfg;
+      logic   [31:0] status;
+      longint        slot_len;
+      longint        accepted_before;
+      longint        acks_before;
+      longint        first_accept;
+      longint        ack_boundary;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      cfg.ack_timeout = 16'd4;
+      cfg.guard_len = 16'd8;
+      program_config(cfg);
+      wait_fabric_quiet();
+      slot_len = longint'(shared.active_cfg.slot_len);
+
+      // Acknowledgments two boundaries and one slot after acceptance, so they
+      // arrive in a boundary cycle
+      shared.ack_delay_min = 2;
+      shared.ack_delay_max = 2;
+      shared.ack_offset = int'(slot_len);
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 4, "command C1");
+      first_accept = shared.last_accept_cycle;
+      if (first_accept != shared.last_boundary) $fatal(1, "C1 not accepted at a boundary");
+      shared.lose_count = 1;
+      accepted_before   = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 4, "command C2");
+      if (shared.last_accept_cycle != first_accept + 2 * slot_len)
+        $fatal(
+            1,
+            "C2 accepted in cycle %0d, wanted %0d",
+            shared.last_accept_cycle,
+            first_accept + 2 * slot_len
+        );
+
+      ack_boundary = first_accept + 3 * slot_len;
+      acks_before  = shared.valid_acks;
+      wait_until_cycle(ack_boundary);
+      if (vif.slot_start !== 1'b1) $fatal(1, "cycle %0d is not a slot boundary", ack_boundary);
+      if (shared.valid_acks != acks_before)
+        $fatal(1, "C1 acknowledged before cycle %0d", ack_boundary);
+      next_cycle();
+      if (shared.valid_acks != acks_before + 1)
+        $fatal(1, "C1 not acknowledged in the boundary cycle %0d", ack_boundary);
+      result("ack_boundary", $sformatf("%0d", ack_boundary));
+
+      wait_until_cycle(ack_boundary + 3 * slot_len + 4);
+      reg_read(REG_ERR_STATUS, status);
+      result("timeout_bit_after_three_boundaries", $sformatf("%0d", status[ERR_ACK_TIMEOUT]));
+      if (status[ERR_ACK_TIMEOUT] !== 1'b0)
+        $fatal(
+            1,
+            "ACK_TIMEOUT raised three boundaries after the acknowledgment boundary %0d",
+            ack_boundary
+        );
+      wait_until_cycle(ack_boundary + 4 * slot_len + 4);
+      reg_read(REG_ERR_STATUS, status);
+      result("timeout_bit_after_four_boundaries", $sformatf("%0d", status[ERR_ACK_TIMEOUT]));
+      if (status[ERR_ACK_TIMEOUT] !== 1'b1)
+        $fatal(
+            1,
+            "ACK_TIMEOUT not raised four boundaries after the acknowledgment boundary %0d",
+            ack_boundary
+        );
+
+      // Recovery
+      fabric_in_time(0);
+      resend();
+      check_and_clear_error(ERR_ACK_TIMEOUT, "timeout of C2");
+      check_and_clear_error(ERR_SKIPPED_ACK, "C2 skipped by the resend");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Late acknowledgment of a command whose ports all moved to a resend
+    // -------------------------------------------------------------------------
+    // C1 is acknowledged three boundaries after its acceptance with L = 4, so
+    // after the guard. The resend C2, accepted before that, names every port,
+    // so no port still records C1 and no late-acknowledgment error is raised
+    // (section 10.1). C2 is acknowledged in time.
+    task test_late_ack_superseded();
+      cfg_t   cfg;
+      longint slot_len;
+      longint accepted_before;
+      longint first_accept;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      program_config(cfg);
+      wait_fabric_quiet();
+      slot_len = longint'(shared.active_cfg.slot_len);
+
+      shared.ack_delay_min = 2;
+      shared.ack_delay_max = 2;
+      shared.ack_offset = int'(slot_len);
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 4, "command C1");
+      first_accept = shared.last_accept_cycle;
+      shared.ack_delay_min = 0;
+      shared.ack_delay_max = 0;
+      shared.ack_offset = 2;
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 4, "resend C2");
+      if (shared.last_accept_cycle != first_accept + 2 * slot_len)
+        $fatal(
+            1,
+            "C2 accepted in cycle %0d, wanted %0d",
+            shared.last_accept_cycle,
+            first_accept + 2 * slot_len
+        );
+      wait_fabric_quiet();
+      wait_slots(int'(cfg.guard_len) + 2);
+      if (shared.expected_errors[ERR_LATE_ACK] != 0)
+        $fatal(1, "the fabric model expected a late acknowledgment");
+      check_status("no error after the superseded acknowledgment");
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Acknowledgment in the boundary cycle that completes the timeout count
+    // -------------------------------------------------------------------------
+    // The only outstanding command is acknowledged, in time, in the cycle of
+    // the ACK_TIMEOUT-th boundary after its acceptance. The reference model
+    // handles the acknowledgment first, so nothing is outstanding at that
+    // boundary and no timeout is raised.
+    task test_ack_timeout_same_cycle();
+      cfg_t          cfg;
+      logic   [31:0] status;
+      longint        slot_len;
+      longint        accepted_before;
+      longint        acks_before;
+      longint        ack_boundary;
+      bring_up();
+      cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
+      cfg.ack_timeout = 16'd3;
+      cfg.guard_len = 16'd8;
+      program_config(cfg);
+      wait_fabric_quiet();
+      slot_len = longint'(shared.active_cfg.slot_len);
+
+      shared.ack_delay_min = 2;
+      shared.ack_delay_max = 2;
+      shared.ack_offset = int'(slot_len);
+      accepted_before = shared.commands_since_reset;
+      acks_before = shared.valid_acks;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      wait_command(accepted_before, 4, "command");
+      if (shared.last_accept_cycle != shared.last_boundary)
+        $fatal(1, "command not accepted at a boundary");
+      ack_boundary = shared.last_accept_cycle + 3 * slot_len;
+      wait_until_cycle(ack_boundary + 1);
+      if (shared.valid_acks != acks_before + 1)
+        $fatal(1, "command not acknowledged by cycle %0d", ack_boundary);
+      result("ack_boundary", $sformatf("%0d", ack_boundary));
+      wait_cycles(6);
+      reg_read(REG_ERR_STATUS, status);
+      result("timeout_bit", $sformatf("%0d", status[ERR_ACK_TIMEOUT]));
+      if (status[ERR_ACK_TIMEOUT] !== 1'b0)
+        $fatal(
+            1, "ACK_TIMEOUT raised with the acknowledgment in the boundary cycle %0d", ack_boundary
+        );
+      fabric_in_time(0);
+      wait_fabric_quiet();
+      finish_run();
+    endtask
+
+  endclass
+
+endpackage
