@@ -560,7 +560,10 @@ the first slot boundary at which both of the following hold.
 * The acknowledgment of its command arrived in an earlier cycle.
 
 The count of boundaries is compared with the L active at each boundary, so a
-new L applied at a frame boundary also governs guards in progress.
+new L applied at a frame boundary also governs guards in progress. In the
+frame boundary cycle itself the values active before that boundary still
+apply (section 11.2), to the busy exits, to the acknowledgment timeout and to
+the lateness of an acknowledgment.
 
 With an acknowledgment in time, a port whose command is accepted at the
 boundary of slot a receives its first grant in slot a + L - 1, and that cell
@@ -601,9 +604,11 @@ a bad-acknowledgment error. An acknowledgment in the cycle of a command's
 acceptance cannot name that command.
 
 While any command is outstanding, an acknowledgment timeout error is raised
-when ACK_TIMEOUT slot boundaries pass without a valid acknowledgment. It is
-raised once, and again only after a later valid acknowledgment. The ports
-stay busy until software resends the map.
+at the ACK_TIMEOUT-th slot boundary without a valid acknowledgment. The count
+starts again at every valid acknowledgment, and a boundary in the cycle of a
+valid acknowledgment is not counted, so that boundary raises no timeout. It is
+raised once, and again only after a later valid acknowledgment or a resend.
+The ports stay busy until software resends the map.
 
 10.4 Start and resend
 ---------------------
@@ -614,8 +619,18 @@ every port changed, and the next boundary presents a command with tag 0 that
 disconnects every port. Ports leave the busy state by the rules of section
 10.1.
 
-Writing COMMAND.RESEND marks every port changed and busy at the next slot
-boundary. The full map then goes out as a command with both masks all ones.
+Writing COMMAND.RESEND marks every port changed and busy at the first slot
+boundary after the cycle in which the write completes. At that boundary every
+outstanding command is retired without an acknowledgment, so that the full
+map can always be presented, even after 64 commands were lost. The full map
+then goes out as a command with both masks all ones. An acknowledgment of a
+retired command is not valid and raises a bad-acknowledgment error.
+
+A RESEND write that completes before the cycle in which the start command is
+accepted has no effect, because the start command already disconnects every
+port and marks it changed. A command is presented before the start command
+only by the start boundary itself, so that an acknowledgment left over from
+before the reset cannot name a new command.
 
 11 Registers
 ============
@@ -796,6 +811,13 @@ Error and ERR_STATUS clearing write in one cycle              The bit stays set
 Underflow errors of several inputs in one cycle               UNDERFLOW_CAPTURE keeps the lowest input (4.5)
 Counted event in the cycle of a CLEAR_COUNTERS write          Not counted, unlike the events of later cycles (11.5)
 RESEND and an ordinary change at one boundary                 One command with all masks set
+RESEND write in the last cycle of a slot                      Marked at the boundary that follows (10.4)
+RESEND before the start command is accepted                   No effect (10.4)
+RESEND with 64 commands outstanding                           They are retired, and the full map goes out (10.4)
+Valid acknowledgment in a slot boundary cycle                 That boundary is not counted toward the
+                                                              acknowledgment timeout (10.3)
+New GUARD_LEN or ACK_TIMEOUT applied at a frame boundary      The old values apply in the boundary cycle,
+                                                              the new ones from the next cycle (10.1)
 Release and grant to the released output in one slot          The released input and output take part in the
                                                               same slot's round
 ============================================================  ==================================================
