@@ -20,8 +20,9 @@ a queue or stops the switch, and medium where it breaks a budget or wastes
 fabric time. Rows D1 to D4 come from a later reading of the RTL and from the
 register proofs, and were reviewed the same way. Rows D5 to D11 come from the
 release work: the flag deadline worked through on paper, the register tests
-and proofs, and the synthesis of the per-port modules. Each was checked with
-its failing case, and none had a separate review.
+and proofs, and the synthesis of the per-port modules. Rows D12 and D13 come
+from a reading of the error and counter timing against the ports. Each was
+checked with its failing case, and none had a separate review.
 
 .. list-table::
    :header-rows: 1
@@ -283,3 +284,27 @@ its failing case, and none had a separate review.
      - Medium
      - Inner modules are merged before the modules that hold them.
      - The merge count that make synth-units logs per module
+   * - D12
+     - A testbench checks the error timing of section 11.4 at the ports. The
+       section gave two cycles from an event inside the block, which the
+       ports do not show. A report or acknowledgment error reaches
+       ERR_STATUS three cycles after its transfer, and a configuration error
+       at a frame boundary two cycles after it, so no port figure could be
+       checked.
+     - Low
+     - Section 11.4 gives the delay of each error source from the cycle in
+       which its cause is seen at the ports, and section 11.5 the error
+       counters' clear boundary in the same terms. The design is unchanged.
+     - No kept test yet. Each figure was read from the RTL and confirmed in
+       a simulation at N = 16 that is not kept, except STALE_GRANT, which
+       takes the register stages of UNDERFLOW and was read only
+   * - D13
+     - The ACKS clear boundary of section 11.5 relies on a one-cycle lag
+       from an acknowledgment at the ports to the register unit's event.
+       Only the lag of the command event was asserted, so a change to the
+       fabric controller's event stage could shift ACKS across a clear with
+       no check failing. The register proof takes both lags as given.
+     - Low
+     - a_ack_event_lag in rz_reconfig_seq_checker compares the event with
+       the checker's own record of valid acknowledgments one cycle earlier.
+     - Unit test seq_all and the top tests at N = 16

@@ -601,9 +601,12 @@ a bad-acknowledgment error. An acknowledgment in the cycle of a command's
 acceptance cannot name that command.
 
 While any command is outstanding, an acknowledgment timeout error is raised
-when ACK_TIMEOUT slot boundaries pass without a valid acknowledgment. It is
-raised once, and again only after a later valid acknowledgment. The ports
-stay busy until software resends the map.
+when ACK_TIMEOUT slot boundaries pass without a valid acknowledgment. The
+boundaries are counted after the cycle of the latest valid acknowledgment, or
+after the acceptance of a command while none was outstanding, whichever is
+later, and the error is raised at the ACK_TIMEOUT-th of them. It is raised
+once, and again only after a later valid acknowledgment. The ports stay busy
+until software resends the map.
 
 10.4 Start and resend
 ---------------------
@@ -703,11 +706,10 @@ LFSR_SEED /= 0                                                      LFSR does no
 11.4 Errors and interrupt
 -------------------------
 
-Every error sets its bit in ERR_STATUS and increments its counter, two cycles
-after the event at the latest. Writing 1 to
-a bit clears it. A bit set by an error in the cycle of its clearing write
-stays set. irq_o is high while any bit of ERR_STATUS AND ERR_IRQ_EN is set,
-one cycle after the bit changes. The bits are listed in the following table.
+Every error sets its bit in ERR_STATUS and is counted in its counter.
+Writing 1 to a bit clears it. irq_o is high while any bit of ERR_STATUS AND
+ERR_IRQ_EN is set, one cycle after the bit changes. The bits are listed in the
+following table.
 
 ====  =============  ===================================================
 Bit   Name           Raised by
@@ -724,6 +726,35 @@ Bit   Name           Raised by
 9     CFG            Illegal shadow set at a frame boundary or write
 ====  =============  ===================================================
 
+An error is timed from the cycle C in which its cause is seen at the ports,
+and each source has a fixed delay d, given in the following table. An APB read
+of ERR_STATUS whose access phase is in cycle C + d or later returns the bit
+set, and a read of the error's counter in cycle C + d or later returns the
+error counted. Reads in earlier cycles return neither. irq_o is high from
+cycle C + d + 1 when the bit is enabled in ERR_IRQ_EN by a write that
+completed before cycle C + d.
+
+============================================  =================================================  ===
+Error                                         Cycle C                                            d
+============================================  =================================================  ===
+UNDERFLOW, OVERFLOW, BAD_REPORT, STALE_GRANT  Transfer of the report, with s_rep_tvalid_i and    3
+                                              s_rep_tready_o of its input both high
+LATE_ACK, BAD_ACK, SKIPPED_ACK                The acknowledgment, fab_ack_valid_i high           3
+LATE_MATCHING                                 The frame boundary that drops the matching         3
+                                              (frame_start_o)
+ACK_TIMEOUT                                   The slot boundary that completes the timeout of    3
+                                              section 10.3 (slot_start_o)
+CFG at a frame boundary                       The frame boundary of the failing check            2
+                                              (frame_start_o)
+CFG at a write                                The access phase of a shadow write after which     3
+                                              the active ENABLE is 0 (section 11.2)
+============================================  =================================================  ===
+
+The bit is set in cycle C + d whatever clearing writes completed before that
+cycle. A clearing write that completes in cycle C + d or later clears it from
+the next cycle. UNDERFLOW_CAPTURE shows an underflow one cycle before its bit,
+from cycle C + 2.
+
 11.5 Counters
 -------------
 
@@ -733,9 +764,12 @@ no event of the cycle in which the write completes or of an earlier cycle,
 and every event of a later cycle. The cycle of an event that is seen at the
 ports is the cycle in which it is seen there: frame_start_o for FRAMES,
 grant_valid_o for GRANTS, the handshake of a command for COMMANDS and the
-acknowledgment for ACKS. The other events are not seen at the ports in their
-own cycle, so their order against the clear is free. The counters are listed
-in the following table at their offsets.
+acknowledgment for ACKS. An error counter counts exactly the errors whose
+cycle C + d of section 11.4 comes after cycle W + 2, where W is the cycle in
+which the write completes. A report or acknowledgment error whose transfer is
+in cycle W is therefore counted. The other events are not seen at the ports
+in their own cycle, so their order against the clear is free. The counters
+are listed in the following table at their offsets.
 
 =======  ===============  ==========================================================
 Offset   Counter          Counts
@@ -793,9 +827,9 @@ Command presented and acknowledgment in one cycle             Acknowledgment han
 Two changes of one port before its command goes out           Merged into one pending change
 Matching delivered in the frame boundary cycle                Late, dropped
 Register write completing in a frame boundary cycle           Applied at the next frame boundary
-Error and ERR_STATUS clearing write in one cycle              The bit stays set
+ERR_STATUS clearing write before an error's bit is set        The bit is set (11.4)
 Underflow errors of several inputs in one cycle               UNDERFLOW_CAPTURE keeps the lowest input (4.5)
-Counted event in the cycle of a CLEAR_COUNTERS write          Not counted; counted from the next cycle (11.5)
+Port event in the cycle of a CLEAR_COUNTERS write             Not counted; counted from the next cycle (11.5)
 RESEND and an ordinary change at one boundary                 One command with all masks set
 Release and grant to the released output in one slot          The released input and output take part in the
                                                               same slot's round

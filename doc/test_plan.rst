@@ -99,7 +99,9 @@ only at N = 64, which is not instrumented (section 4.1).
        cfg_error_count, reset_first_access
      - None defined for the register unit
    * - Underflow capture and the counter clear boundary
-     - Top underflow_two_inputs, clear_counters_event
+     - Top underflow_two_inputs, clear_counters_event; assertions
+       a_command_event_lag and a_ack_event_lag in unit seq_all and every
+       top test
      - None defined for the register unit
    * - Wait bound of section 14 in each mode under saturated load
      - Top wait_bound_greedy, wait_bound_iter, wait_bound_async, and the

@@ -628,8 +628,9 @@ module rz_regs_formal
 `endif
 
 `ifdef CHECK_ERROR_TIMING
-  // A configuration error sets its bit two cycles after the check at the
-  // latest, as every error does (section 11.4)
+  // A failing check sets ERR_STATUS.CFG two cycles later. A write is checked
+  // in the cycle after it completes, which gives both CFG delays of section
+  // 11.4.
   always_comb begin
     if (rst_ni && !first_q && !last_reset_q && raise_qq) begin
       a_cfg_status_set : assert (u_dut.err_status[ERR_CFG]);

@@ -319,6 +319,10 @@ module rz_reconfig_seq_checker
     end
   end
 
+  // The counter clear of the registers relies on this one-cycle lag as well
+  a_ack_event_lag :
+  assert property (1'b1 |=> events.ack == $past(ack_valid));
+
   // A port changes when its map entry or partner changes, or at a mark of all
   logic       [N_PORTS-1:0]             partner_valid;
   logic       [N_PORTS-1:0][PORT_W-1:0] partner;
