@@ -50,9 +50,16 @@ only at N = 64, which is not instrumented (section 4.1).
    * - Sweep, urgent and saturated flags, and the flag deadline
      - Unit voq_sweep_bound, voq_saturation, voq_flag_deadline; top
        greedy_age, flag_deadline, flag_deadline_hold, flag_deadline_short;
-       assertion a_flag_deadline and the top flag monitor's hold check in
-       every test
+       assertion a_flag_deadline and the top flag monitor in every test
      - c_urgent_key, c_saturated_key
+   * - Snapshot hold: its first cycle, its upper and lower limits, every input
+       ready again at its end, no report or flag inside it
+     - Top flag monitor in every top test, with hold lengths reported by
+       flag_deadline_hold; the model's trace check of every top test; model
+       tests test_report_in_snapshot_hold_fails,
+       test_hold_ends_for_every_input_at_once,
+       test_hold_lasts_at_most_eight_cycles, test_hold_drains_a_full_backlog
+     - c_sort_hold_with_backlog
    * - Incremental sort, backlog limit and drain
      - Unit sorter_granite, sorter_harbor, sorter_meadow; top greedy_age
      - c_sort_backlog_full, c_sort_hold_with_backlog, c_sort_by_age
@@ -105,6 +112,21 @@ only at N = 64, which is not instrumented (section 4.1).
      - Top wait_bound_greedy, wait_bound_iter, wait_bound_async, and the
        per-cell check of every top test that enables it
      - None
+
+The specification fixes the first cycle of a greedy snapshot hold, the cycle
+after the serve cycle S of the snapshot slot, and bounds its length by 8
+cycles. Its end is the drain of
+the sorter, which the ports do not show in advance. Because the hold blocks
+every input and leaves no backlog, it is seen at the ports as the run of
+cycles from S + 1 in which every s_rep_tready_o is low, and every input must
+be ready in the first cycle after it. An input refused in the serve cycle S
+has a full backlog, which drains at one entry per cycle, so the hold must then
+cover S + 1 to S + 3. The top flag monitor checks these rules from the ports
+and the active configuration, and refuses a flag set on the key bus in any
+cycle of the run. The trace shows tready only for reports that wait, so the
+model's trace check bounds the end of each hold by the first accepted report
+or by S + 9, and fails an input still refused then unless enough of its keys
+may change to refill its backlog.
 
 3 Cover Points
 ==============

@@ -46,8 +46,13 @@ Where the specification leaves a point open, the model reads it as follows.
 * The stale-grant margin counts grants whose grant_valid_o cycle lies from
   the report's first tvalid cycle to the cycle before its acceptance.
 * A snapshot hold follows a greedy snapshot that is taken, not one that is
-  skipped. Only its first cycle, S + 1, is certain, so a report accepted in
-  that cycle fails. Its end depends on the sorter and is not checked.
+  skipped, and always covers cycle S + 1. It blocks every input, ends once
+  the sorter has drained, and leaves no backlog behind, so once a report is
+  accepted after S + 1, or from S + 9, an input is refused only where enough
+  of its keys may have changed since S to fill its backlog. An input refused
+  in cycle S has a full backlog, which drains at one entry per cycle, so the
+  hold then covers S + 1 to S + 3. Only reports that wait show tready low in
+  the trace, so the end of a hold is bounded, not found.
 * An error or counter event reaches its register within READ_LATENCY cycles;
   a read or an irq_o change is accepted against any value in that window.
 * Every event counts once: two inputs in error in one cycle count twice, and
@@ -110,6 +115,10 @@ GUIDED_SEARCH = 16
 
 # Cycles an error or counter event may take to reach its register.
 READ_LATENCY = 8
+
+# Snapshot hold (sections 4.2, 7.1 and 7.2)
+HOLD_LIMIT = 8
+BACKLOG_LIMIT = 4
 
 MODE_GREEDY = 0
 MODE_ITER = 1
@@ -1519,6 +1528,13 @@ class Model:
         self.reset_cycles = [e.cycle for e in trace.events if e.kind == "RESET"]
         self.cmd_lines = [(e.cycle, e) for e in trace.events if e.kind == "CMD"]
         self.cmd_cycles = [cycle for cycle, _ in self.cmd_lines]
+        self.rep_lines = [[] for _ in range(self.n)]
+        for event in trace.events:
+            if event.kind == "REP" and event.args[0] < self.n:
+                self.rep_lines[event.args[0]].append(event)
+        for lines in self.rep_lines:
+            lines.sort(key=lambda e: e.cycle)
+        self.rep_cycles = [[e.cycle for e in lines] for lines in self.rep_lines]
         self._fresh()
 
     # ------------------------------------------------------------------ setup
@@ -1561,7 +1577,6 @@ class Model:
         self.cfg_written = False
         self.served = {}
         self.max_check = None
-        self.hold_cycle = None
 
     def reset(self, cycle):
         lines = (self.shadow_line, self.active_line, self.irq_en_line)
@@ -1715,8 +1730,6 @@ class Model:
                 self._ack_timeout(branch, c)
 
         serve = c == self.next_serve
-        if c == self.hold_cycle:
-            self._check_hold(c, kinds.get("REP", ()))
         self._reports(c, kinds.get("REP", ()), serve)
         if serve:
             self.next_serve = None
@@ -2103,12 +2116,66 @@ class Model:
         else:
             self.voqs.head(v, value, self.slot)
 
-    def _check_hold(self, c, reports):
-        # The greedy hold starts in cycle S + 1 and blocks every input (7.1)
+    def _waiting(self, i, c):
+        """The report of input i that waits in cycle c with tready low, or None."""
+        cycles = self.rep_cycles[i]
+        k = bisect_right(cycles, c)
+        if k < len(cycles) and self.rep_lines[i][k].args[2] <= c:
+            return self.rep_lines[i][k]
+        return None
+
+    def _check_hold(self, c, flags):
+        # Greedy hold after the serve cycle c (4.2, 7.1, 7.2)
+        if not self.observe:
+            return
+        n = self.n
         self.compared["HOLD"] = self.compared.get("HOLD", 0) + 1
-        for event in reports:
-            self._mismatch(c, "REP", "no report accepted in cycle S + 1 of the snapshot hold",
-                           event.line)
+        stop = min(c + HOLD_LIMIT + 2, self._next_reset(c))
+        accepted = {}
+        for cycle in range(c + 1, stop):
+            reports = [e for e in self.trace.by_cycle.get(cycle, ()) if e.kind == "REP"]
+            if reports:
+                accepted[cycle] = reports
+
+        full = [i for i in range(n) if self._waiting(i, c) is not None]
+        least = BACKLOG_LIMIT - 1 if full else 1
+        if full:
+            self.compared["HOLD_FULL"] = self.compared.get("HOLD_FULL", 0) + 1
+        early = False
+        for cycle in range(c + 1, c + 1 + least):
+            for event in accepted.get(cycle, ()):
+                early = True
+                if cycle == c + 1:
+                    expected = "no report accepted in cycle S + 1 of the snapshot hold"
+                else:
+                    expected = (f"no report accepted in cycle S + {cycle - c}: input {full[0]} "
+                                f"was at its backlog limit in S, so the hold lasts at least "
+                                f"{least} cycles")
+                self._mismatch(cycle, "REP", expected, event.line)
+        end = min(accepted, default=c + HOLD_LIMIT + 1)
+        if early or end >= stop:
+            return
+
+        # Keys that a sweep may still flag can refill a backlog after the hold
+        undecided = np.zeros(n * n, dtype=bool)
+        for states in flags:
+            undecided |= states == F_UNDECIDED
+        changeable = undecided.reshape(n, n).sum(axis=1)
+        if any(e.args[2] <= c + 1 for e in accepted.get(end, ())):
+            self.compared["HOLD_END"] = self.compared.get("HOLD_END", 0) + 1
+        for i in range(n):
+            event = self._waiting(i, end)
+            if event is None or changeable[i] >= BACKLOG_LIMIT:
+                continue
+            if end in accepted:
+                expected = (f"input {i} ready in cycle {end}: a report of input "
+                            f"{accepted[end][0].args[0]} is accepted, so the hold from cycle "
+                            f"{c + 1} has ended, and only {changeable[i]} of its keys can change")
+            else:
+                expected = (f"input {i} ready in cycle {end}: the hold from cycle {c + 1} lasts "
+                            f"at most {HOLD_LIMIT} cycles, and only {changeable[i]} of its keys "
+                            f"can change")
+            self._mismatch(end, "REP", expected, event.line)
 
     def _serve(self, c):
         n = self.n
@@ -2213,10 +2280,10 @@ class Model:
         cfg = self.active
         t = self.slot
         self._split_alternatives(c)
-        if mode == MODE_GREEDY:
-            self.hold_cycle = c + 1
         urgent, ss_sat, hs_sat = voqs.flag_states(c, t, cfg.age_limit, self.age_change_slot,
                                                   self.boundaries, self.window)
+        if mode == MODE_GREEDY:
+            self._check_hold(c, (urgent, ss_sat, hs_sat))
         occ = np.asarray(voqs.occ, dtype=np.int64)
         t17 = t & STAMP_MASK
         age_ss = (t17 - (voqs.ss_abs & STAMP_MASK)) & STAMP_MASK

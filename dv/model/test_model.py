@@ -1004,11 +1004,47 @@ def test_report_in_snapshot_hold_fails():
     assert rm.Model(parse_lines(sorted_lines(hold_lines(127)))).run().passed()
 
 
+def waiting_lines(reports, ctrl=0x1):
+    # The snapshot of hold_lines, with head reports for empty VOQs given as
+    # (input, first tvalid cycle, accepting cycle)
+    lines = hold_lines(117, ctrl)
+    for port_in, first, accept in reports:
+        data = (rm.KIND_HEAD << 29) | (3 << 17) | 1
+        lines.append(f"REP {accept} {port_in} {data:#x} {first}")
+    return lines
+
+
+def hold_mismatches(reports, ctrl=0x1):
+    model = rm.Model(parse_lines(sorted_lines(waiting_lines(reports, ctrl)))).run()
+    return [(m.cycle, m.kind) for m in model.mismatches]
+
+
+def test_hold_ends_for_every_input_at_once():
+    # S = 118: input 2 accepted in cycle 121 ends the hold, so input 3, with
+    # no key that can change, must not wait past it
+    assert hold_mismatches([(3, 119, 123), (2, 121, 121)]) == [(121, "REP")]
+    assert hold_mismatches([(3, 119, 123), (2, 121, 123)]) == []
+
+
+def test_hold_lasts_at_most_eight_cycles():
+    assert hold_mismatches([(3, 119, 127)]) == []
+    assert hold_mismatches([(3, 119, 128)]) == [(127, "REP")]
+
+
+def test_hold_drains_a_full_backlog():
+    # Input 3 waits in the serve cycle, so its backlog is full there and the
+    # hold covers S + 1 to S + 3
+    assert hold_mismatches([(3, 118, 121)]) == [(121, "REP")]
+    assert hold_mismatches([(3, 118, 122)]) == []
+    assert hold_mismatches([(3, 118, 122), (2, 120, 120)]) == [(120, "REP")]
+
+
 def test_iterative_snapshot_has_no_hold():
     # Iterative mode has the same two outcomes here, and an urgent (0,0) wins
     # output 0 as the command shows
     model = rm.Model(parse_lines(sorted_lines(hold_lines(119, ctrl=0x3)))).run()
     assert model.passed(), [str(m) for m in model.mismatches]
+    assert hold_mismatches([(3, 119, 128), (2, 121, 121)], ctrl=0x3) == []
 
 
 # -----------------------------------------------------------------------------

@@ -26,7 +26,6 @@ module rz_tb_flag_monitor
 
     // Key bus between the VOQ state and the sorter
     input rz_pkg::rz_key_t [N_PORTS-1:0][N_PORTS-1:0] key_i,
-    input logic                                       hold_i,
     input logic            [N_PORTS-1:0]              backlog_full_i
 );
 
@@ -34,6 +33,7 @@ module rz_tb_flag_monitor
 
   localparam int STAMP_MASK = (1 << SLOT_W) - 1;
   localparam int HOLD_LIMIT = 8;
+  localparam int BACKLOG_LIMIT = 4;
   localparam int SNAP_REACH = g_bound(N_PORTS) + 8;
 
   // ---------------------------------------------------------------------------
@@ -96,6 +96,9 @@ module rz_tb_flag_monitor
     for (int i = 0; i < N_PORTS; i++) for (int j = 0; j < N_PORTS; j++) clear_voq(i, j);
     held_valid = 0;
     slot_known = 0;
+  endfunction
+
+  function automatic void clear_time_base();
     snapshots.delete();
     frame_known = 0;
     frame_slot = 0;
@@ -161,12 +164,14 @@ module rz_tb_flag_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Flag window
+  // Greedy snapshots
   // ---------------------------------------------------------------------------
   // The snapshot slot f = K - m of an enabled greedy frame takes its snapshot
   // in the serve cycle, unless the active weight changed since the previous
   // snapshot slot of a frame mode. The configuration is read one slot or more
   // after the frame boundary that applied it.
+  longint hold_from;
+
   function automatic void track_snapshots(longint cycle);
     bit frame_mode;
     if (active_cfg_i.weight !== last_weight) weight_changed = 1;
@@ -184,10 +189,15 @@ module rz_tb_flag_monitor
     if (frame_slot != int'(active_cfg_i.frame_len) - int'(active_cfg_i.lookahead)) return;
     if (active_cfg_i.mode == 2'(MODE_GREEDY) && !weight_changed) begin
       snapshots.push_back(cycle + 1);
-      log.snapshots_seen++;
+      hold_from = cycle + 2;
+      if (log.on) log.snapshots_seen++;
     end
     weight_changed = 0;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flag window
+  // ---------------------------------------------------------------------------
 
   function automatic int snapshots_between(longint from_cycle, longint to_cycle);
     int count;
@@ -341,11 +351,17 @@ module rz_tb_flag_monitor
   // ---------------------------------------------------------------------------
   // Snapshot hold
   // ---------------------------------------------------------------------------
-  // No flag is set and no report is accepted in a cycle of the hold. The hold
-  // starts in cycle S + 1 of a greedy snapshot that is taken. Its end is taken
-  // from the hold of the key bus, at most 8 cycles after that.
-  longint                                     hold_from;
+  // The hold starts in cycle S + 1 and blocks every input, so it is seen at
+  // the ports as the run of cycles from S + 1 in which every tready is low.
+  // The first cycle with any tready high ends it. The sorter has drained by
+  // then, so no backlog can be at its limit and every tready must be high in
+  // that cycle. No flag is set in a cycle of the run.
+  //
+  // An input refused in cycle S has a full backlog. One entry drains per
+  // cycle, so the hold then covers at least BACKLOG_LIMIT - 1 cycles.
   longint                                     hold_last;
+  int                                         hold_least;
+  logic            [N_PORTS-1:0]              tready_before;
   rz_pkg::rz_key_t [N_PORTS-1:0][N_PORTS-1:0] hold_keys;
 
   function automatic void check_hold_flags(longint cycle);
@@ -381,37 +397,76 @@ module rz_tb_flag_monitor
     end
   endfunction
 
+  function automatic void end_hold(longint cycle);
+    longint length;
+    length = cycle - hold_from;
+    if (tready_i !== '1)
+      $fatal(
+          1,
+          "cycle %0d: snapshot hold from cycle %0d ended, inputs 0x%0h still refused",
+          cycle,
+          hold_from,
+          ~tready_i
+      );
+    if (length < hold_least)
+      $fatal(
+          1,
+          "cycle %0d: snapshot hold from cycle %0d ended after %0d cycles, a backlog was full in S",
+          cycle,
+          hold_from,
+          length
+      );
+    log.holds_ended++;
+    if (log.hold_shortest < 0 || length < log.hold_shortest) log.hold_shortest = length;
+    if (length > log.hold_longest) log.hold_longest = length;
+  endfunction
+
   function automatic void track_hold(longint cycle);
     bit in_hold;
     if (hold_last == cycle - 1) begin
       check_hold_flags(cycle);
       log.hold_checks++;
     end
-    if (shared.greedy_hold_from == cycle) begin
-      hold_from = cycle;
+    if ((shared.greedy_hold_from == cycle) != (hold_from == cycle))
+      $fatal(
+          1,
+          "cycle %0d: snapshot hold start differs, time base check %0d, flag monitor %0d",
+          cycle,
+          shared.greedy_hold_from,
+          hold_from
+      );
+
+    in_hold = 0;
+    if (cycle == hold_from) begin
       log.holds_checked++;
+      hold_least = (tready_before !== '1) ? BACKLOG_LIMIT - 1 : 1;
+      if (tready_before !== '1) log.holds_after_full++;
+      if (tready_i !== '0)
+        $fatal(
+            1,
+            "cycle %0d: inputs 0x%0h ready in the first cycle of the snapshot hold",
+            cycle,
+            tready_i
+        );
+      in_hold = 1;
+    end else if (hold_last == cycle - 1) begin
+      if (tready_i !== '0) end_hold(cycle);
+      else if (cycle - hold_from >= HOLD_LIMIT)
+        $fatal(
+            1,
+            "cycle %0d: snapshot hold from cycle %0d lasts over %0d cycles",
+            cycle,
+            hold_from,
+            HOLD_LIMIT
+        );
+      else in_hold = 1;
     end
-    in_hold = cycle == hold_from ||
-        (hold_last == cycle - 1 && hold_i === 1'b1 && cycle < hold_from + HOLD_LIMIT);
-    if (hold_last == cycle - 1 && hold_i === 1'b1 && cycle == hold_from + HOLD_LIMIT)
-      $fatal(
-          1,
-          "cycle %0d: snapshot hold from cycle %0d lasts over %0d cycles",
-          cycle,
-          hold_from,
-          HOLD_LIMIT
-      );
+
+    tready_before = tready_i;
     if (!in_hold) return;
-    if ((tvalid_i & tready_i) != '0)
-      $fatal(
-          1,
-          "cycle %0d: report accepted inside the snapshot hold from cycle %0d (inputs 0x%0h)",
-          cycle,
-          hold_from,
-          tvalid_i & tready_i
-      );
     hold_keys = key_i;
     hold_last = cycle;
+    if (log.window_on) log.hold_cycles++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -423,16 +478,16 @@ module rz_tb_flag_monitor
     tracking = 0;
     hold_from = -1;
     hold_last = -1;
+    tready_before = '0;
     clear_all();
+    clear_time_base();
   end
 
-  always @(posedge clk_i) begin
-    if (rst_ni !== 1'b1) begin
-      hold_from = -1;
-      hold_last = -1;
-    end else begin
-      track_hold(now() - 1);
-    end
+  final begin
+    $display(
+        "flag monitor: %0d snapshot holds, %0d ended, %0d to %0d cycles, %0d after a full backlog",
+        log.holds_checked, log.holds_ended, log.hold_shortest, log.hold_longest,
+        log.holds_after_full);
   end
 
   always @(posedge clk_i) begin
@@ -450,7 +505,6 @@ module rz_tb_flag_monitor
       if (held_valid) apply_cycle(grant_valid_i);
       slot_before = slot_now;
       if (slot_known) compare_keys(cycle, slot_before);
-      track_snapshots(cycle);
       if (slot_start_i === 1'b1) begin
         slot_now = int'(slot_count_i);
         slot_known = 1;
@@ -461,7 +515,6 @@ module rz_tb_flag_monitor
       if (cycle == log.mark_cycle) log.open_at_mark = open_count();
       if (log.window_on) begin
         log.window_cycles++;
-        if (hold_i === 1'b1) log.hold_cycles++;
         if (backlog_full_i === '1) log.all_full_cycles++;
         if (|backlog_full_i) log.any_full_cycles++;
       end
@@ -471,12 +524,24 @@ module rz_tb_flag_monitor
       held_resync = resync_i;
       held_slot   = slot_now;
     end
+
+    // Time base and hold, in every test
+    if (rst_ni !== 1'b1) begin
+      clear_time_base();
+      hold_from = -1;
+      hold_last = -1;
+    end else begin
+      track_snapshots(cycle);
+      track_hold(cycle);
+    end
   end
 
 endmodule
 
 // The key bus is reached by name inside the block, so the monitor is bound
-// to the testbench top rather than connected there
+// to the testbench top rather than connected there. A netlist has no key
+// bus, so the gate-level build leaves the monitor out.
+`ifndef GATE_LEVEL
 bind tb_rz_top rz_tb_flag_monitor #(
     .N_PORTS(N_PORTS)
 ) u_flag_monitor (
@@ -493,6 +558,6 @@ bind tb_rz_top rz_tb_flag_monitor #(
     .frame_start_i (frame_start),
     .active_cfg_i  (active_cfg),
     .key_i         (u_dut.key_bus.key),
-    .hold_i        (u_dut.key_bus.hold),
     .backlog_full_i(u_dut.key_bus.backlog_full)
 );
+`endif

@@ -55,9 +55,13 @@ package rz_tb_flag_test_pkg;
     longint all_full_cycles;
     longint any_full_cycles;
 
-    // Greedy snapshot holds checked for flag settings, from any test
+    // Greedy snapshot holds seen at the ports, from any test
     longint holds_checked;
     longint hold_checks;
+    longint holds_ended;
+    longint holds_after_full;
+    longint hold_shortest;
+    longint hold_longest;
 
     longint opened            [FLAG_COUNT];
     longint measured          [FLAG_COUNT];
@@ -97,6 +101,10 @@ package rz_tb_flag_test_pkg;
       any_full_cycles = 0;
       holds_checked = 0;
       hold_checks = 0;
+      holds_ended = 0;
+      holds_after_full = 0;
+      hold_shortest = -1;
+      hold_longest = -1;
       for (int f = 0; f < FLAG_COUNT; f++) begin
         opened[f] = 0;
         measured[f] = 0;
@@ -395,6 +403,10 @@ package rz_tb_flag_test_pkg;
       result({key, "_any_input_full_cycles"}, $sformatf("%0d", flags.any_full_cycles));
       result({key, "_holds_checked"}, $sformatf("%0d", flags.holds_checked));
       result({key, "_hold_checks"}, $sformatf("%0d", flags.hold_checks));
+      result({key, "_holds_ended"}, $sformatf("%0d", flags.holds_ended));
+      result({key, "_holds_after_full_backlog"}, $sformatf("%0d", flags.holds_after_full));
+      figure({key, "_hold_shortest_cycles"}, $sformatf("%0d", flags.hold_shortest));
+      figure({key, "_hold_longest_cycles"}, $sformatf("%0d", flags.hold_longest));
     endfunction
 
     // -------------------------------------------------------------------------
