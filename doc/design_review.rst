@@ -286,3 +286,48 @@ Interface Specification.
      - Medium
      - Inner modules are merged before the modules that hold them.
      - The merge count that make synth-units logs per module
+   * - D17
+     - GUARD_LEN raised from 2 to 6 at a frame boundary F, with a resend
+       accepted at the boundary of slot F - 1 and acknowledged before F. The
+       reference model applied L = 6 in the boundary cycle itself and kept
+       every port busy to F + 4, where the block releases the ports at F. It
+       also took the new ACK_TIMEOUT for the timeout count and the start check
+       and the new L for the lateness of an acknowledgment in that cycle.
+     - Low
+     - The reference model and the testbench's fabric model use the values
+       active before the boundary for everything decided in the boundary
+       cycle, and the new values from the next cycle (sections 10.1 and
+       11.2). The top test now expects the grants of slot F.
+     - Top test guard_rewrite_boundary; model unit tests of the guard and
+       timeout rewrite at a frame boundary
+   * - D20
+     - ACK_TIMEOUT = 4 with command C1 acknowledged exactly in the slot
+       boundary cycle B while command C2 is outstanding and not yet
+       acknowledged. The reference model counted B toward the timeout and
+       expected it at B + 3 slots instead of B + 4.
+     - Low
+     - A boundary in the cycle of a valid acknowledgment is not counted
+       (section 10.3).
+     - Top test ack_timeout_count; model unit test of the timeout after an
+       acknowledgment at a boundary
+   * - D21
+     - An acknowledgment after the guard of a command whose ports had all been
+       named by a later resend command. The reference model raised
+       LATE_ACK, although no port still recorded the acknowledged tag.
+     - Low
+     - Lateness is judged only where a port still records the tag (section
+       10.1). The top test holds its first command at ready low across the
+       resend boundary, because a resend now retires the commands outstanding
+       at its boundary (section 10.4).
+     - Top test late_ack_superseded; model unit test of lateness on the
+       recording ports
+   * - D22
+     - The only outstanding command acknowledged in the cycle of the
+       ACK_TIMEOUT-th boundary after its acceptance. The testbench's fabric
+       model counted that boundary before taking the acknowledgment and
+       expected a timeout that the block rightly does not raise.
+     - Low
+     - The fabric model takes the acknowledgment of a cycle first and does
+       not count the boundary of a cycle with a valid acknowledgment
+       (sections 10.3 and 13).
+     - Top test ack_timeout_same_cycle

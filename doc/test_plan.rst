@@ -102,6 +102,15 @@ only at N = 64, which is not instrumented (section 4.1).
    * - Acknowledgments late, lost, skipped or with a wrong tag, and resend
      - Unit seq_all; top ack_late, ack_lost_resend, ack_wrong_tag
      - c_late_ack, c_ack_timeout, c_skipped_acks, c_bad_ack, c_resend
+   * - Sequencer corner cases: RESEND in the last cycle of a slot, before
+       the start command and after a run of lost commands, GUARD_LEN applied
+       at a frame boundary, the timeout count at an acknowledgment and a
+       superseded late acknowledgment
+     - Top resend_slot_end, resend_before_start, resend_window_full,
+       guard_rewrite_boundary, ack_timeout_count, late_ack_superseded,
+       ack_timeout_same_cycle; the reference model's unit tests of sections
+       10.1, 10.3 and 10.4
+     - None
    * - Reports for a port in mid-reconfiguration
      - Top report_busy_port
      - c_report_busy_input

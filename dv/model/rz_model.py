@@ -57,9 +57,10 @@ Where the specification leaves a point open, the model reads it as follows.
 * The start marking happens at the first boundary whose slot number reaches
   ACK_TIMEOUT. Acknowledgments are ignored up to and including the cycle in
   which the start command is accepted.
-* RESEND takes effect at the first boundary after the write cycle.
-* An acknowledgment in a boundary cycle is handled before that boundary's
-  timeout count. Lateness uses GUARD_LEN as active at the acknowledgment.
+* An acknowledgment in the boundary cycle that marks a RESEND is handled
+  against the commands outstanding before that boundary, and the commands
+  left outstanding after it are retired.
+* A port records the tag of its command from the boundary that presents it.
 * While rep_resync_o is high a resync report is applied whatever its PORT.
 * Every completed write to a shadow register counts as a shadow write for
   the configuration error, whatever its data and strobes.
@@ -1391,6 +1392,7 @@ class Branch:
         self.last_accept = None
         self.ack_count = 0
         self.ack_raised = False
+        self.ack_cycle = None
         self.start = START_WAIT
         self.arb = AsyncState(n)
         self.conn_req = []
@@ -1410,7 +1412,7 @@ class Branch:
         other.wait = other.cmds[self.wait.serial] if self.wait else None
         other.outstanding = [other.cmds[cmd.serial] for cmd in self.outstanding]
         for name in ("next_tag", "next_serial", "last_accept", "ack_count", "ack_raised",
-                     "start", "match"):
+                     "ack_cycle", "start", "match"):
             setattr(other, name, getattr(self, name))
         other.arb = self.arb.copy()
         other.conn_req = list(self.conn_req)
@@ -1423,7 +1425,7 @@ class Branch:
                 tuple(sorted(cmd.key() for cmd in self.cmds.values())),
                 self.wait.serial if self.wait else None,
                 tuple(cmd.serial for cmd in self.outstanding), self.next_tag, self.last_accept,
-                self.ack_count, self.ack_raised, self.start, self.arb.key(),
+                self.ack_count, self.ack_raised, self.ack_cycle, self.start, self.arb.key(),
                 tuple(self.conn_req), self.match, self.log.summary())
 
     def prune_commands(self):
@@ -1558,6 +1560,8 @@ class Model:
         self.age_change_slot = 0
         self.weight_changed = False
         self.resend = False
+        self.resend_marked = False
+        self.boundary_cfg = self.active
         self.cfg_written = False
         self.served = {}
         self.max_check = None
@@ -1708,11 +1712,14 @@ class Model:
         for event in kinds.get("ACK", ()):
             for branch in self.branches:
                 self._ack(branch, c, event.args[0])
+        if boundary and self.resend_marked:
+            for branch in self.branches:
+                self._retire(branch)
         if "CMD" in kinds or (self.ready and any(b.wait for b in self.branches)):
             self._accept(c, kinds.get("CMD", ()))
         if boundary:
             for branch in self.branches:
-                self._ack_timeout(branch, c)
+                self._ack_timeout(branch, c, self.boundary_cfg)
 
         serve = c == self.next_serve
         if c == self.hold_cycle:
@@ -1800,6 +1807,8 @@ class Model:
         enter_async = self.async_running and not was_async
         leave_async = was_async and not self.async_running
         resend, self.resend = self.resend, False
+        self.resend_marked = resend
+        self.boundary_cfg = self._at(self.active_line, c)
 
         if self.max_check is not None and frame:
             self.stats["maximality_unobserved"] += 1
@@ -1807,8 +1816,8 @@ class Model:
 
         presented = []
         for branch in self.branches:
-            presented.append(self._branch_boundary(branch, c, t, cfg, apply_matching, resend,
-                                                   enter_async, leave_async))
+            presented.append(self._branch_boundary(branch, c, t, self.boundary_cfg, apply_matching,
+                                                   resend, enter_async, leave_async))
         if apply_matching and snapshot_mode == MODE_GREEDY and self.greedy_snapshots:
             if self.slot_mode != MODE_ASYNC:
                 self.max_check = (c, self.greedy_snapshots[-1]["candidates"])
@@ -1844,6 +1853,8 @@ class Model:
 
     def _branch_boundary(self, branch, c, t, cfg, apply_matching, resend, enter_async,
                          leave_async):
+        # cfg holds the values active before the boundary, which still govern
+        # the exits and the start check of the boundary cycle itself (10.1)
         n = self.n
         need = max(1, cfg.guard_len - 1)
 
@@ -1860,7 +1871,7 @@ class Model:
 
         # command presentation
         presented = None
-        if (branch.wait is None and any(branch.pend)
+        if (branch.wait is None and branch.start != START_WAIT and any(branch.pend)
                 and len(branch.outstanding) < OUTSTANDING_MAX):
             in_mask = sum(1 << i for i in range(n) if branch.pend[i])
             out_mask = sum(1 << j for j in range(n) if branch.pend[n + j])
@@ -1959,15 +1970,32 @@ class Model:
             branch.log.error(c, ERR_SKIPPED_ACK, len(skipped))
             self._status_event(c)
         cmd.ack = c
-        need = max(1, self.active.guard_len - 1)
-        if self.slot >= cmd.accept_slot + need:
+        need = max(1, self._cfg_in(c).guard_len - 1)
+        if self.slot >= cmd.accept_slot + need and cmd.serial in branch.port_cmd:
             branch.log.error(c, ERR_LATE_ACK)
             self._status_event(c)
         branch.log.add(c, CNT_ACKS)
         branch.outstanding = branch.outstanding[position + 1:]
         branch.ack_count = 0
         branch.ack_raised = False
+        branch.ack_cycle = c
         branch.prune_commands()
+
+    @staticmethod
+    def _retire(branch):
+        # Commands outstanding at a RESEND boundary are retired without an
+        # acknowledgment, and the timeout is armed again (10.4)
+        for cmd in branch.outstanding:
+            cmd.skipped = True
+        branch.outstanding = []
+        branch.ack_count = 0
+        branch.ack_raised = False
+        branch.prune_commands()
+
+    def _cfg_in(self, c):
+        if c == self.slot_cycle:
+            return self.boundary_cfg
+        return self._at(self.active_line, c)
 
     def _accept(self, c, cmd_events):
         observed = [(e.args[0], e.args[1], e.args[2], e.args[3]) for e in cmd_events]
@@ -2033,13 +2061,16 @@ class Model:
                 self.stats["maximality_checked"] += 1
                 self.max_check = None
 
-    def _ack_timeout(self, branch, c):
+    def _ack_timeout(self, branch, c, cfg):
         if branch.start != START_DONE:
+            return
+        # The boundary of a valid acknowledgment's cycle is not counted (10.3)
+        if branch.ack_cycle == c:
             return
         if any(cmd.accept < c for cmd in branch.outstanding):
             if not branch.ack_raised:
                 branch.ack_count += 1
-                if branch.ack_count >= self.active.ack_timeout:
+                if branch.ack_count >= cfg.ack_timeout:
                     branch.log.error(c, ERR_ACK_TIMEOUT)
                     self._status_event(c)
                     branch.ack_raised = True
@@ -2515,7 +2546,7 @@ class Model:
                     self._cfg_error(c)
         elif addr == REG_COMMAND:
             value = data & mask
-            if value & 1:
+            if value & 1 and self.branches[0].start == START_DONE:
                 self.resend = True
             if value & 2:
                 self.counter_clears.append(c)

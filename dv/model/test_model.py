@@ -642,9 +642,11 @@ def test_tag_skip_rule():
     assert [item[2] for item in predicted(model, "CMD")] == [0, 1, 2, 3]
     cycle = 159
     status = model.read_values(cycle, rm.REG_ERR_STATUS)
-    # tags 1 and 2 skipped, then tag 1 is no longer outstanding: bad ack
+    # Tag 1 is retired by the resend marked at slot 6 and tag 2, accepted in
+    # that boundary cycle, is not. Tag 3 skips tag 2 only, and tag 1 is a bad
+    # acknowledgment.
     assert status == {(1 << rm.ERR_SKIPPED_ACK) | (1 << rm.ERR_BAD_ACK)}
-    assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_SKIPPED_ACKS) == {2}
+    assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_SKIPPED_ACKS) == {1}
     assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_ACKS) == {2}
     assert model.read_values(cycle, rm.REG_COUNTERS + 4 * rm.CNT_COMMANDS) == {4}
 
@@ -656,6 +658,148 @@ def test_late_ack_and_release():
     # in time only before the boundary of slot 3 (cycle 53)
     assert model.read_values(99, rm.REG_ERR_STATUS) == {1 << rm.ERR_LATE_ACK}
     assert not any(model.branches[0].busy)
+
+
+def errors_at(model, bit):
+    return model.branches[0].log.errors.get(bit, [])
+
+
+def commands(model):
+    return [(cycle, tag) for cycle, _, tag, *_ in predicted(model, "CMD")]
+
+
+# A resend written in cycle 150 is marked at slot 10 and accepted at slot 11
+# (cycle 181). GUARD_LEN = 6 written in cycle 170 applies at the frame
+# boundary of slot 12 (cycle 197).
+def guard_rewrite_lines(ack):
+    lines = preamble(4, ctrl=0x1)
+    lines += ["W 150 0x00c 0x1 0xf", "W 170 0x018 0x6 0xf", f"ACK {ack} 1"]
+    return lines
+
+
+def test_guard_rewrite_old_value_in_boundary_cycle():
+    # acknowledged before slot 12, so L = 2 of that cycle releases at once
+    model = run_free(guard_rewrite_lines(183) + [f"END {boundary(12)}"])
+    assert commands(model)[1] == (boundary(11), 1)
+    assert not any(model.branches[0].busy)
+    assert errors_at(model, rm.ERR_LATE_ACK) == []
+
+
+def test_guard_rewrite_governs_guard_in_progress():
+    # acknowledged after slot 12: L = 6 applies, in time, busy until slot 16
+    lines = guard_rewrite_lines(boundary(12) + 3)
+    model = run_free(lines + [f"END {boundary(16) - 1}"])
+    assert all(model.branches[0].busy)
+    model = run_free(lines + [f"END {boundary(16)}"])
+    assert not any(model.branches[0].busy)
+    assert errors_at(model, rm.ERR_LATE_ACK) == []
+
+
+def test_guard_rewrite_lateness_in_boundary_cycle():
+    # in the boundary cycle of slot 12 L = 2 still applies, so the
+    # acknowledgment is late, and it releases at slot 16 under L = 6
+    lines = guard_rewrite_lines(boundary(12))
+    model = run_free(lines + [f"END {boundary(16)}"])
+    assert errors_at(model, rm.ERR_LATE_ACK) == [boundary(12)]
+    assert not any(model.branches[0].busy)
+    model = run_free(lines + [f"END {boundary(16) - 1}"])
+    assert all(model.branches[0].busy)
+
+
+def test_ack_timeout_rewrite_old_value_in_boundary_cycle():
+    # A lost resend accepted at slot 10 reaches two boundaries at slot 12,
+    # where ACK_TIMEOUT = 2 becomes active only from the next cycle
+    lines = preamble(4, ctrl=0x1)
+    lines = [line for line in lines if line != "W 22 0x02c 0x20 0xf"]
+    lines += ["W 25 0x02c 0x20 0xf", "W 140 0x00c 0x1 0xf", "W 170 0x02c 0x2 0xf", "END 230"]
+    model = run_free(lines)
+    assert commands(model)[1] == (boundary(10), 1)
+    assert errors_at(model, rm.ERR_ACK_TIMEOUT) == [boundary(13)]
+
+
+# Command 1 waits for ready from slot 5 while a second resend is marked at
+# slot 6, so it is accepted in cycle 105 without being retired. Command 2,
+# carrying the second resend, is accepted at slot 7.
+def held_command_lines(second_resend=True):
+    lines = preamble(4)
+    lines += ["W 60 0x00c 0x1 0xf", "READY 84 0", "READY 105 1"]
+    if second_resend:
+        lines.append("W 90 0x00c 0x1 0xf")
+    return lines
+
+
+def test_ack_timeout_skips_boundary_of_valid_ack():
+    # ACK_TIMEOUT = 4. Tag 1 is acknowledged in the boundary cycle of slot 8
+    # with tag 2 lost, so slots 9 to 12 count and the timeout is raised at 12
+    lines = held_command_lines() + ["W 62 0x02c 0x4 0xf", f"ACK {boundary(8)} 1", "END 240"]
+    model = run_free(lines)
+    assert commands(model)[1:] == [(105, 1), (boundary(7), 2)]
+    assert errors_at(model, rm.ERR_ACK_TIMEOUT) == [boundary(12)]
+    assert errors_at(model, rm.ERR_SKIPPED_ACK) == []
+
+
+def test_ack_timeout_not_raised_by_boundary_of_last_ack():
+    # the only outstanding command is acknowledged in the cycle of the fourth
+    # boundary after its acceptance at slot 5
+    lines = preamble(4) + ["W 60 0x00c 0x1 0xf", "W 62 0x02c 0x4 0xf",
+                           f"ACK {boundary(9)} 1", "END 240"]
+    model = run_free(lines)
+    assert commands(model)[1] == (boundary(5), 1)
+    assert errors_at(model, rm.ERR_ACK_TIMEOUT) == []
+    assert errors_at(model, rm.ERR_LATE_ACK) == [boundary(9)]
+
+
+def test_late_ack_judged_on_recording_ports():
+    # tag 1 is due before slot 7 and acknowledged after it, but every port
+    # records tag 2 from slot 7
+    acks = ["ACK 120 1", "ACK 122 2", "END 200"]
+    model = run_free(held_command_lines() + acks)
+    assert commands(model)[1:] == [(105, 1), (boundary(7), 2)]
+    assert errors_at(model, rm.ERR_LATE_ACK) == []
+    assert not any(model.branches[0].busy)
+    model = run_free(held_command_lines(second_resend=False) + ["ACK 120 1", "END 200"])
+    assert errors_at(model, rm.ERR_LATE_ACK) == [120]
+
+
+def test_resend_retires_outstanding_commands():
+    # ACK_TIMEOUT = 2. Tag 1 (slot 5) is lost and times out at slot 7. The
+    # resend marked at slot 8 retires it, tag 2 goes out at slot 9, the
+    # timeout is armed again and raised at slot 11, and the late
+    # acknowledgment of tag 1 is bad.
+    lines = preamble(4) + ["W 60 0x00c 0x1 0xf", "W 62 0x02c 0x2 0xf",
+                           "W 125 0x00c 0x1 0xf", f"ACK {boundary(11) + 5} 1", "END 240"]
+    model = run_free(lines)
+    assert commands(model)[1:] == [(boundary(5), 1), (boundary(9), 2)]
+    assert errors_at(model, rm.ERR_ACK_TIMEOUT) == [boundary(7), boundary(11)]
+    assert errors_at(model, rm.ERR_BAD_ACK) == [boundary(11) + 5]
+    assert errors_at(model, rm.ERR_SKIPPED_ACK) == []
+    assert model.branches[0].outstanding[0].tag == 2
+
+
+def test_ack_in_resend_boundary_cycle_comes_first():
+    # tag 1 is still outstanding when its acknowledgment meets the resend
+    # boundary of slot 8
+    lines = preamble(4) + ["W 60 0x00c 0x1 0xf", "W 125 0x00c 0x1 0xf",
+                           f"ACK {boundary(8)} 1", "END 200"]
+    model = run_free(lines)
+    assert errors_at(model, rm.ERR_BAD_ACK) == []
+    assert model.branches[0].log.total(rm.CNT_ACKS, 199) == 2
+
+
+def test_resend_before_start_has_no_effect():
+    # the start command is accepted at slot 2 (cycle 37)
+    model = run_free(preamble(4) + ["W 25 0x00c 0x1 0xf", "W 36 0x00c 0x1 0xf", "END 120"])
+    assert commands(model) == [(boundary(2), 0)]
+    # a write completing in the acceptance cycle is marked at slot 3
+    model = run_free(preamble(4) + ["W 37 0x00c 0x1 0xf", "END 120"])
+    assert commands(model) == [(boundary(2), 0), (boundary(4), 1)]
+
+
+def test_resend_in_last_cycle_of_slot():
+    model = run_free(preamble(4) + [f"W {boundary(4) - 1} 0x00c 0x1 0xf", "END 120"])
+    assert commands(model)[1] == (boundary(5), 1)
+    model = run_free(preamble(4) + [f"W {boundary(4)} 0x00c 0x1 0xf", "END 120"])
+    assert commands(model)[1] == (boundary(6), 1)
 
 
 def test_report_errors():

@@ -214,6 +214,9 @@ module rz_tb_checks
         pending_cycle = cycle + 2;
       end
     end
+    if (psel_i && penable_i && pready_i && pwrite_i && paddr_i == REG_COMMAND && pstrb_i[0] &&
+        pwdata_i[0])
+      shared.resend_cycles.push_back(cycle);
   endfunction
 
   // ---------------------------------------------------------------------------

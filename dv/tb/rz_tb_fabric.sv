@@ -52,6 +52,7 @@ module rz_tb_fabric
   outstanding_t outstanding            [      $];
   plan_t        plans                  [      $];
   bit           ignoring;
+  longint       start_cycle;
   longint       serial_next;
   bit           serial_done            [longint];
 
@@ -72,6 +73,7 @@ module rz_tb_fabric
   int           cross_next_port        [N_PORTS];
 
   longint       abs_slot;
+  cfg_t         cycle_cfg;
   int           boundaries_without_ack;
   bit           timeout_armed;
   rz_tb_rng     rng;
@@ -79,7 +81,9 @@ module rz_tb_fabric
 
   initial begin
     shared = env();
+    cycle_cfg = cfg_reset_value();
     ignoring = 1;
+    start_cycle = -1;
     serial_next = 0;
     abs_slot = 0;
     boundaries_without_ack = 0;
@@ -97,8 +101,13 @@ module rz_tb_fabric
     end
   end
 
+  // The checks publish the values of the next cycle at each edge, so the
+  // values of a cycle are taken at its falling edge. A frame boundary cycle
+  // then still sees the old values.
+  always @(negedge clk_i) cycle_cfg = active_cfg_i;
+
   function automatic int guard_now();
-    return int'(active_cfg_i.guard_len);
+    return int'(cycle_cfg.guard_len);
   endfunction
 
   function automatic int release_boundaries();
@@ -123,6 +132,18 @@ module rz_tb_fabric
     return 0;
   endfunction
 
+  // A RESEND write completing in an earlier cycle, and not before the cycle
+  // of the start command, is marked at this boundary
+  function automatic bit resend_marked(longint cycle);
+    bit marked;
+    marked = 0;
+    while (shared.resend_cycles.size() > 0 && shared.resend_cycles[0] < cycle) begin
+      if (!ignoring && shared.resend_cycles[0] >= start_cycle) marked = 1;
+      void'(shared.resend_cycles.pop_front());
+    end
+    return marked;
+  endfunction
+
   function automatic bit is_outstanding(int tag);
     foreach (outstanding[k]) if (outstanding[k].tag == tag) return 1;
     return 0;
@@ -131,16 +152,16 @@ module rz_tb_fabric
   // ---------------------------------------------------------------------------
   // Acknowledgment seen on the channel
   // ---------------------------------------------------------------------------
-  function automatic void observe_ack(int tag, longint cycle);
+  function automatic bit observe_ack(int tag, longint cycle);
     int position;
-    if (ignoring) return;
+    if (ignoring) return 0;
     position = -1;
     foreach (outstanding[k]) begin
       if (outstanding[k].tag == tag && position < 0) position = k;
     end
     if (position < 0) begin
       shared.expect_error(ERR_BAD_ACK);
-      return;
+      return 0;
     end
     if (position > 0) shared.expect_error(ERR_SKIPPED_ACK, position);
     if (outstanding[position].boundaries >= release_boundaries() && still_recorded(
@@ -151,6 +172,7 @@ module rz_tb_fabric
     boundaries_without_ack = 0;
     timeout_armed = 1;
     for (int k = 0; k <= position; k++) void'(outstanding.pop_front());
+    return 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -215,6 +237,7 @@ module rz_tb_fabric
     int           delay;
     check_command();
     if (outstanding.size() == 0) boundaries_without_ack = 0;
+    if (ignoring) start_cycle = cycle;
     ignoring = 0;
     shared.commands_accepted++;
     shared.commands_since_reset++;
@@ -311,6 +334,8 @@ module rz_tb_fabric
   // ---------------------------------------------------------------------------
   always @(posedge clk_i) begin
     longint cycle;
+    bit     boundary;
+    bit     acked;
     bit     fire;
     int     fire_tag;
     int     bogus_tag;
@@ -331,7 +356,8 @@ module rz_tb_fabric
     end
 
     // Slot boundary
-    if (slot_start_i === 1'b1 && cycle > 0) begin
+    boundary = slot_start_i === 1'b1 && cycle > 0;
+    if (boundary) begin
       abs_slot++;
       for (int i = 0; i < N_PORTS; i++) begin
         cross_now_valid[i]  = cross_next_valid[i];
@@ -340,17 +366,29 @@ module rz_tb_fabric
       end
       foreach (plans[k]) if (plans[k].boundaries_left > 0) plans[k].boundaries_left--;
       foreach (outstanding[k]) outstanding[k].boundaries++;
-      if (outstanding.size() > 0) begin
-        boundaries_without_ack++;
-        if (timeout_armed && boundaries_without_ack >= int'(active_cfg_i.ack_timeout)) begin
-          shared.expect_error(ERR_ACK_TIMEOUT);
-          timeout_armed = 0;
-        end
-      end
     end
 
     // Acknowledgment, then command, in the same cycle
-    if (ack_valid_o === 1'b1 && rst_ni === 1'b1) observe_ack(int'(ack_tag_o), cycle);
+    acked = 0;
+    if (ack_valid_o === 1'b1 && rst_ni === 1'b1) acked = observe_ack(int'(ack_tag_o), cycle);
+
+    // A resend retires every command still outstanding after the
+    // acknowledgment of its boundary cycle, and arms the timeout again
+    if (boundary && resend_marked(cycle)) begin
+      outstanding.delete();
+      boundaries_without_ack = 0;
+      timeout_armed = 1;
+    end
+
+    // Timeout count. A boundary in the cycle of a valid acknowledgment is
+    // not counted, even with commands still outstanding after it.
+    if (boundary && !acked && outstanding.size() > 0) begin
+      boundaries_without_ack++;
+      if (timeout_armed && boundaries_without_ack >= int'(cycle_cfg.ack_timeout)) begin
+        shared.expect_error(ERR_ACK_TIMEOUT);
+        timeout_armed = 0;
+      end
+    end
     if (cmd_valid_i === 1'b1 && cmd_ready_o === 1'b1 && rst_ni === 1'b1) accept_command(cycle);
 
     // Cells sent in this slot cross in the next one

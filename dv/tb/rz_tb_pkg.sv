@@ -553,6 +553,7 @@ package rz_tb_pkg;
     int                     late_extra                                    = 1;
     int                     bogus_count                                   = 0;
     longint                 stray_ack_cycles     [        $];
+    longint                 resend_cycles        [        $];
 
     // Fabric state
     longint                 commands_accepted                             = 0;

@@ -112,11 +112,10 @@ package rz_tb_seq_test_pkg;
     // GUARD_LEN raised at a frame boundary with a guard in progress
     // -------------------------------------------------------------------------
     // A resend is accepted at the boundary of slot F - 1 and acknowledged at
-    // once, with L = 2. L = 6 is applied at the frame boundary F. The new L
-    // governs the guards in progress (section 10.1) and the frame that starts
-    // at F (section 11.2), so no port leaves the busy state before the
-    // boundary of slot F - 1 + max(1, 6 - 1) = F + 4. The kept connections hold
-    // cells, so an earlier exit shows as a grant.
+    // once, with L = 2. L = 6 is applied at the frame boundary F and is active
+    // from the cycle after it, so the exits of boundary F still follow L = 2
+    // (sections 10.1 and 11.2). Every port whose connection the matching keeps
+    // leaves the busy state at F, and its backlog is granted in slot F.
     task test_guard_rewrite_boundary();
       cfg_t   cfg;
       cfg_t   next;
@@ -124,9 +123,7 @@ package rz_tb_seq_test_pkg;
       longint slot_len;
       longint accepted_before;
       longint acks_before;
-      longint first_free;
       longint first_grant;
-      int     need;
       int     kept;
       bring_up();
       cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
@@ -176,24 +173,20 @@ package rz_tb_seq_test_pkg;
       if (shared.valid_acks == acks_before) $fatal(1, "resend not acknowledged before the frame");
 
       // Grants of slot s appear in cycle B(s) + 2
-      need = int'(next.guard_len) - 1;
-      first_free = frame_at - slot_len + longint'(need) * slot_len;
       first_grant = -1;
-      while (now() < first_free + 2) begin
+      while (now() < frame_at + 2) begin
         next_cycle();
         if (vif.any_grant === 1'b1 && first_grant < 0) first_grant = now();
       end
       result("guard_rewrite_frame_cycle", $sformatf("%0d", frame_at));
-      result("guard_rewrite_first_free_boundary", $sformatf("%0d", first_free));
       result("guard_rewrite_first_grant", $sformatf("%0d", first_grant));
-      if (first_grant >= 0)
+      if (first_grant != frame_at + 2)
         $fatal(
             1,
-            "grant in cycle %0d, L = %0d applied at %0d keeps every port busy until %0d",
+            "first grant after the resend in cycle %0d, expected %0d with L = %0d in the boundary cycle",
             first_grant,
-            next.guard_len,
-            frame_at,
-            first_free
+            frame_at + 2,
+            cfg.guard_len
         );
       wait_frames(2);
       finish_run();
@@ -202,9 +195,10 @@ package rz_tb_seq_test_pkg;
     // -------------------------------------------------------------------------
     // RESEND with a full window of lost commands
     // -------------------------------------------------------------------------
-    // The fabric driver loses every command, as after a reset of its own, until
-    // 64 commands are outstanding. Once it answers again, a resend is the
-    // recovery that sections 10.3 and 10.4 give, and its command must go out.
+    // The fabric driver loses 64 resend commands in a row, as after a reset of
+    // its own. Each resend retires the lost command before it (section 10.4),
+    // so none is skipped. Once the fabric answers again, the recovery resend
+    // must go out with the full map and raise no skipped acknowledgment.
     task test_resend_window_full();
       cfg_t   cfg;
       longint accepted_before;
@@ -231,8 +225,9 @@ package rz_tb_seq_test_pkg;
       wait_command(accepted_before, 8, "resend with 64 lost commands outstanding");
       expect_full_masks("recovery resend");
       wait_fabric_quiet();
-      check_and_clear_error(ERR_SKIPPED_ACK, "lost commands skipped by the recovery");
-      check_and_clear_error(ERR_ACK_TIMEOUT, "acknowledgment timeout of the lost commands");
+      if (shared.expected_errors[ERR_SKIPPED_ACK] != 0)
+        $fatal(1, "the fabric model expected skipped acknowledgments of retired commands");
+      check_status("after the recovery resend");
       finish_run();
     endtask
 
@@ -241,7 +236,8 @@ package rz_tb_seq_test_pkg;
     // -------------------------------------------------------------------------
     // Section 10.4 places the start command at the boundary after the one of
     // slot ACK_TIMEOUT, and section 12 ignores acknowledgments until then. A
-    // resend written in slot 2 after reset changes neither.
+    // resend written in slot 2 after reset has no effect, so no command goes
+    // out before the start command.
     task test_resend_before_start();
       logic   [31:0] acks;
       longint        accepted_before;
@@ -261,10 +257,16 @@ package rz_tb_seq_test_pkg;
       end
       accepted_before = shared.commands_since_reset;
       reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_command(accepted_before, 4, "resend before the start command");
-      slot += 2;
-      expect_full_masks("resend before the start command");
+      repeat (4) begin
+        wait_boundary();
+        slot++;
+      end
       wait_cycles(6);
+      if (shared.commands_since_reset != accepted_before)
+        problems.push_back($sformatf(
+                           "command accepted in cycle %0d after a resend before the start command",
+                           shared.last_accept_cycle
+                           ));
       reg_read(counter_addr(CNT_ACKS), acks);
       result("acks_before_start", $sformatf("%0d", acks));
       if (acks != 0)
@@ -294,20 +296,73 @@ package rz_tb_seq_test_pkg;
     endtask
 
     // -------------------------------------------------------------------------
-    // Acknowledgment timeout counted after a late acknowledgment at a boundary
+    // Two commands outstanding together
     // -------------------------------------------------------------------------
-    // Command C1 is acknowledged in time, exactly in the slot boundary cycle b0,
-    // while command C2 is still outstanding and its acknowledgment is lost.
-    // b0 carries a valid acknowledgment, so with ACK_TIMEOUT = 4 the boundaries
-    // b0 + 1 to b0 + 4 slots pass without one, and the timeout is raised at
-    // b0 + 4 slots and not earlier (section 10.3).
+    // C1 is presented at the boundary B with ready held low. A second resend is
+    // written while C1 waits, so its boundary B + T retires nothing (section
+    // 10.4). C1 is accepted inside slot B + T and C2, carrying the second
+    // resend, at B + 2T. The delays of the acknowledgment plans are set before
+    // each acceptance.
+    task hold_two_commands(int first_delay, int first_offset, int second_delay, int second_offset,
+                           output longint presented);
+      longint slot_len;
+      longint limit;
+      longint accepted_before;
+      slot_len = longint'(shared.active_cfg.slot_len);
+      shared.force_ready_low = 1;
+      shared.ack_delay_min = first_delay;
+      shared.ack_delay_max = first_delay;
+      shared.ack_offset = first_offset;
+      accepted_before = shared.commands_since_reset;
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      limit = now() + 3 * slot_len;
+      while (vif.cmd_valid !== 1'b1) begin
+        next_cycle();
+        if (now() > limit) $fatal(1, "C1 not presented");
+      end
+      presented = now();
+      if (vif.slot_start !== 1'b1)
+        $fatal(1, "C1 presented in cycle %0d, not a boundary", presented);
+      reg_write(REG_COMMAND, COMMAND_RESEND);
+      if (shared.apb_complete_cycle >= presented + slot_len)
+        $fatal(
+            1, "second resend completed in cycle %0d, after its slot", shared.apb_complete_cycle
+        );
+
+      wait_until_cycle(presented + slot_len + 1);
+      shared.force_ready_low = 0;
+      wait_command(accepted_before, 2, "command C1");
+      if (shared.last_accept_cycle <= presented + slot_len ||
+          shared.last_accept_cycle >= presented + 2 * slot_len)
+        $fatal(1, "C1 accepted in cycle %0d, outside slot B + T", shared.last_accept_cycle);
+      shared.ack_delay_min = second_delay;
+      shared.ack_delay_max = second_delay;
+      shared.ack_offset = second_offset;
+      accepted_before = shared.commands_since_reset;
+      wait_command(accepted_before, 2, "command C2");
+      if (shared.last_accept_cycle != presented + 2 * slot_len)
+        $fatal(
+            1,
+            "C2 accepted in cycle %0d, wanted %0d",
+            shared.last_accept_cycle,
+            presented + 2 * slot_len
+        );
+      expect_full_masks("command C2");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Acknowledgment timeout counted after an acknowledgment at a boundary
+    // -------------------------------------------------------------------------
+    // C1 is acknowledged in time exactly in the boundary cycle B + 4T, while C2
+    // is still outstanding. That boundary is not counted, so with ACK_TIMEOUT
+    // = 4 the timeout is raised at B + 8T and not earlier (section 10.3). C2 is
+    // acknowledged after the timeout and before its guard ends (L = 8).
     task test_ack_timeout_count();
       cfg_t          cfg;
       logic   [31:0] status;
       longint        slot_len;
-      longint        accepted_before;
       longint        acks_before;
-      longint        first_accept;
+      longint        presented;
       longint        ack_boundary;
       bring_up();
       cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
@@ -317,30 +372,11 @@ package rz_tb_seq_test_pkg;
       wait_fabric_quiet();
       slot_len = longint'(shared.active_cfg.slot_len);
 
-      // Acknowledgments two boundaries and one slot after acceptance, so they
-      // arrive in a boundary cycle
-      shared.ack_delay_min = 2;
-      shared.ack_delay_max = 2;
-      shared.ack_offset = int'(slot_len);
-      accepted_before = shared.commands_since_reset;
-      reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_command(accepted_before, 4, "command C1");
-      first_accept = shared.last_accept_cycle;
-      if (first_accept != shared.last_boundary) $fatal(1, "C1 not accepted at a boundary");
-      shared.lose_count = 1;
-      accepted_before   = shared.commands_since_reset;
-      reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_command(accepted_before, 4, "command C2");
-      if (shared.last_accept_cycle != first_accept + 2 * slot_len)
-        $fatal(
-            1,
-            "C2 accepted in cycle %0d, wanted %0d",
-            shared.last_accept_cycle,
-            first_accept + 2 * slot_len
-        );
-
-      ack_boundary = first_accept + 3 * slot_len;
-      acks_before  = shared.valid_acks;
+      // C1 two boundaries and one slot after acceptance, C2 eight cycles
+      // after the sixth boundary that follows its acceptance
+      acks_before = shared.valid_acks;
+      hold_two_commands(2, int'(slot_len), 6, 8, presented);
+      ack_boundary = presented + 4 * slot_len;
       wait_until_cycle(ack_boundary);
       if (vif.slot_start !== 1'b1) $fatal(1, "cycle %0d is not a slot boundary", ack_boundary);
       if (shared.valid_acks != acks_before)
@@ -369,52 +405,49 @@ package rz_tb_seq_test_pkg;
             ack_boundary
         );
 
-      // Recovery
       fabric_in_time(0);
-      resend();
+      wait_fabric_quiet();
+      if (shared.valid_acks != acks_before + 2) $fatal(1, "C2 not acknowledged");
       check_and_clear_error(ERR_ACK_TIMEOUT, "timeout of C2");
-      check_and_clear_error(ERR_SKIPPED_ACK, "C2 skipped by the resend");
+      check_status("no other error");
       finish_run();
     endtask
 
     // -------------------------------------------------------------------------
     // Late acknowledgment of a command whose ports all moved to a resend
     // -------------------------------------------------------------------------
-    // C1 is acknowledged three boundaries after its acceptance with L = 4, so
-    // after the guard. The resend C2, accepted before that, names every port,
-    // so no port still records C1 and no late-acknowledgment error is raised
-    // (section 10.1). C2 is acknowledged in time.
+    // C1 is acknowledged max(1, L - 1) boundaries and two cycles after its
+    // acceptance, so after its guard. C2, accepted before that, names every
+    // port, so no port still records C1 and no late-acknowledgment error is
+    // raised (section 10.1). C2 is acknowledged in time.
     task test_late_ack_superseded();
       cfg_t   cfg;
       longint slot_len;
-      longint accepted_before;
-      longint first_accept;
+      longint acks_before;
+      longint presented;
+      longint first_ack;
+      int     need;
       bring_up();
       cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
       program_config(cfg);
       wait_fabric_quiet();
       slot_len = longint'(shared.active_cfg.slot_len);
+      need = (int'(cfg.guard_len) - 1 > 1) ? int'(cfg.guard_len) - 1 : 1;
 
-      shared.ack_delay_min = 2;
-      shared.ack_delay_max = 2;
-      shared.ack_offset = int'(slot_len);
-      accepted_before = shared.commands_since_reset;
-      reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_command(accepted_before, 4, "command C1");
-      first_accept = shared.last_accept_cycle;
-      shared.ack_delay_min = 0;
-      shared.ack_delay_max = 0;
-      shared.ack_offset = 2;
-      accepted_before = shared.commands_since_reset;
-      reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_command(accepted_before, 4, "resend C2");
-      if (shared.last_accept_cycle != first_accept + 2 * slot_len)
-        $fatal(
-            1,
-            "C2 accepted in cycle %0d, wanted %0d",
-            shared.last_accept_cycle,
-            first_accept + 2 * slot_len
-        );
+      acks_before = shared.valid_acks;
+      hold_two_commands(need, 2, 0, 2, presented);
+      first_ack = -1;
+      while (shared.valid_acks < acks_before + 2) begin
+        next_cycle();
+        if (shared.valid_acks > acks_before && first_ack < 0) first_ack = now() - 1;
+        if (now() > presented + longint'(need + 4) * slot_len)
+          $fatal(1, "C1 and C2 not acknowledged");
+      end
+      result("late_ack_cycle", $sformatf("%0d", first_ack));
+
+      // C1 was accepted in slot B + T, so its guard ended at B + (1 + need) T
+      if (first_ack < presented + longint'(1 + need) * slot_len)
+        $fatal(1, "C1 acknowledged in time, in cycle %0d", first_ack);
       wait_fabric_quiet();
       wait_slots(int'(cfg.guard_len) + 2);
       if (shared.expected_errors[ERR_LATE_ACK] != 0)
@@ -427,9 +460,9 @@ package rz_tb_seq_test_pkg;
     // Acknowledgment in the boundary cycle that completes the timeout count
     // -------------------------------------------------------------------------
     // The only outstanding command is acknowledged, in time, in the cycle of
-    // the ACK_TIMEOUT-th boundary after its acceptance. The reference model
-    // handles the acknowledgment first, so nothing is outstanding at that
-    // boundary and no timeout is raised.
+    // the ACK_TIMEOUT-th boundary after its acceptance. The acknowledgment is
+    // taken first and that boundary is not counted, so no timeout is raised
+    // (sections 10.3 and 13).
     task test_ack_timeout_same_cycle();
       cfg_t          cfg;
       logic   [31:0] status;
