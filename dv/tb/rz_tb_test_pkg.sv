@@ -941,9 +941,12 @@ package rz_tb_test_pkg;
       shared.lose_all = 0;
       check_and_clear_error(ERR_ACK_TIMEOUT, "acknowledgment timeout");
 
-      // Software resend: one command with every mask set
+      // Software resend: one command with every mask set. It retires the lost
+      // commands, so only a later acknowledgment before it can skip them.
       resend();
-      check_and_clear_error(ERR_SKIPPED_ACK, "commands skipped by the resend");
+      wait_fabric_quiet();
+      check_status("after the resend");
+      check_error_counter(ERR_SKIPPED_ACK, "after the resend");
       wait_frames(4);
       if (shared.grants_seen == 0) $fatal(1, "no grants after the resend");
       finish_run();
@@ -969,13 +972,19 @@ package rz_tb_test_pkg;
       wait_slots(2);
       check_and_clear_error(ERR_BAD_ACK, "acknowledgment of a tag not outstanding");
 
-      // One acknowledgment lost, the next one skips it
+      // One acknowledgment lost, and the next one skips it. Without a later
+      // command the resend retires it instead, and nothing is skipped.
       shared.lose_count = 1;
       limit = now() + 20 * frame_cycles();
       while (shared.expected_errors[ERR_SKIPPED_ACK] == 0 && now() < limit) next_cycle();
       if (shared.expected_errors[ERR_SKIPPED_ACK] == 0) resend();
       wait_fabric_quiet();
-      check_and_clear_error(ERR_SKIPPED_ACK, "skipped acknowledgment");
+      if (shared.expected_errors[ERR_SKIPPED_ACK] != 0) begin
+        check_and_clear_error(ERR_SKIPPED_ACK, "skipped acknowledgment");
+      end else begin
+        check_status("lost acknowledgment retired by the resend");
+        check_error_counter(ERR_SKIPPED_ACK, "lost acknowledgment retired by the resend");
+      end
 
       // Skipped ports stay busy until a command includes them again
       resend();
