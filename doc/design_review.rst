@@ -313,6 +313,33 @@ Specification.
      - a_ack_event_lag in rz_reconfig_seq_checker compares the event with
        the checker's own record of valid acknowledgments one cycle earlier.
      - Unit test seq_all and the top tests at N = 16
+   * - D14
+     - rz_iter_matcher at N = 64 after synthesis. One tie-break LFSR register
+       drove about 2,000 tree inputs unbuffered, and the worst setup slack
+       was -1601.6 ps.
+     - Medium
+     - The LFSR's next state, reset included, loads a rotated copy of the
+       tie-break fields in every rz_iter_select, so each copy drives only its
+       own tree. The behaviour is unchanged cycle for cycle.
+     - make synth-units at N = 64 (+441.5 ps). A SymbiYosys miter against the
+       single-register matcher at N = 4 proved every result port equal by
+       k-induction from reset and is not kept. Proofs permutation.iter and
+       reach.iter, unit test iter_all and the iterative top tests
+   * - D15
+     - The unit timing of make synth-units times each unit against a 705 ps
+       budget at every port. That bounds a path across two units only when
+       neither side passes it on combinationally. rz_voq_state passes the
+       active configuration to its key outputs (cfg to keys.key and
+       keys.changed), and rz_reconfig_seq passes it to snap.mode, serve.req
+       and the engine link, so a path from the register unit through one of
+       them into a third unit is not bounded by the unit figures.
+     - Low
+     - None in the RTL. The active configuration changes only in the cycle
+       after a frame boundary or a write with the scheduler disabled, but no
+       multicycle exception is taken for it. These chains are timed only in
+       the N = 4 layout of the whole design.
+     - make pnr at N = 4. A Yosys query of the formal build lists every
+       combinational path from a unit's inputs to its outputs
    * - D17
      - GUARD_LEN raised from 2 to 6 at a frame boundary F, with a resend
        accepted at the boundary of slot F - 1 and acknowledged before F. The
