@@ -338,8 +338,8 @@ Specification.
        after a frame boundary or a write with the scheduler disabled, but no
        multicycle exception is taken for it. These chains are timed only in
        the N = 4 layout of the whole design.
-     - make pnr at N = 4. A Yosys query of the formal build lists every
-       combinational path from a unit's inputs to its outputs
+     - make pnr at N = 4. A Yosys query of the formal build, which is not
+       kept, listed every unit input with a combinational path to an output
    * - D17
      - GUARD_LEN raised from 2 to 6 at a frame boundary F, with a resend
        accepted at the boundary of slot F - 1 and acknowledged before F. The
