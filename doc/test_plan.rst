@@ -123,6 +123,17 @@ only at N = 64, which is not instrumented (section 4.1).
        a_command_event_lag and a_ack_event_lag in unit seq_all and every
        top test
      - None defined for the register unit
+   * - Error timing from the ports, section 11.4 of the Interface
+       Specification. The ERR_STATUS bit and the error counter are read in
+       the last cycle before C + d and in cycle C + d, and irq_o is checked
+       in every cycle around its rise. The sources are underflow (with
+       UNDERFLOW_CAPTURE read at C + 1 and C + 2), overflow, bad reports,
+       bad, late and skipping acknowledgments, the acknowledgment timeout,
+       and CFG at a write and at a frame boundary. Stale grants and late
+       matchings are not timed, because neither can be caused for certain at
+       N = 16.
+     - Top error_latency
+     - None defined for the register unit
    * - Wait bound of the Interface Specification, section 14, in each mode
        under saturated load
      - Top wait_bound_greedy, wait_bound_iter, wait_bound_async, and the

@@ -12,6 +12,7 @@ interface rz_tb_if (
   logic                            irq;
   logic                            any_tvalid;
   logic                            cmd_valid;
+  logic                            ack_valid;
 
   // Port views for the reset checks
   logic [rz_tb_pkg::MAX_PORTS-1:0] tvalid;

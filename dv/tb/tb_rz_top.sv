@@ -8,6 +8,7 @@ module tb_rz_top;
   import rz_tb_test_pkg::*;
   import rz_tb_flag_test_pkg::*;
   import rz_tb_seq_test_pkg::*;
+  import rz_tb_err_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -80,6 +81,7 @@ module tb_rz_top;
   assign tb_if.irq = irq;
   assign tb_if.any_tvalid = |s_rep_tvalid;
   assign tb_if.cmd_valid = fab_cmd_valid;
+  assign tb_if.ack_valid = fab_ack_valid;
   assign tb_if.tvalid = MAX_PORTS'(s_rep_tvalid);
   assign tb_if.tready = MAX_PORTS'(s_rep_tready);
   assign tb_if.any_grant = |grant_valid;
@@ -299,7 +301,7 @@ module tb_rz_top;
     longint          watchdog_cycles;
     longint unsigned seed_value;
     rz_tb_env        shared;
-    rz_tb_seq_test   test;
+    rz_tb_err_test   test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");
