@@ -93,11 +93,17 @@ module rz_fabric_ctrl
   // ---------------------------------------------------------------------------
   logic start_marked_q;
   logic resend_q;
+  logic resend_live;
+  logic resend_mark;
   logic start_due;
   logic mark_all;
 
+  // A resend is dropped until the start command has been accepted. A pulse in
+  // a boundary cycle marks that same boundary.
+  assign resend_live = resend_i && !start_phase_q;
+  assign resend_mark = slot_start_i && (resend_q || resend_live);
   assign start_due = start_phase_q && !start_marked_q && (slot_count_i >= STAMP_W'(ack_timeout_i));
-  assign mark_all  = slot_start_i && (resend_q || start_due);
+  assign mark_all = resend_mark || (slot_start_i && start_due);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -111,7 +117,7 @@ module rz_fabric_ctrl
       if (slot_start_i && start_due) begin
         start_marked_q <= 1'b1;
       end
-      resend_q <= resend_i || (resend_q && !slot_start_i);
+      resend_q <= (resend_q || resend_live) && !slot_start_i;
     end
   end
 
@@ -179,7 +185,9 @@ module rz_fabric_ctrl
   // ---------------------------------------------------------------------------
   // Decided in the last cycle of a slot so that the command is registered at
   // the boundary. The window is counted after this cycle's acceptance and
-  // acknowledgment, as it stands at the start of the boundary cycle.
+  // acknowledgment, as it stands at the start of the boundary cycle. Nothing
+  // goes out in the start phase before the start boundary, so that an
+  // acknowledgment left over from before the reset cannot name a new command.
   logic                           pending_any;
   logic [COUNT_W-1:0]             outstanding_after;
   logic [N_PORTS-1:0]             cmd_conn_valid_q;
@@ -188,7 +196,7 @@ module rz_fabric_ctrl
   assign pending_any = |{in_pending, out_pending};
   assign outstanding_after = outstanding + COUNT_W'(accept) - ack_retired;
   assign present           = slot_end_i && pending_any && (!cmd_valid_q || fab_cmd_ready_i)
-                          && (outstanding_after < TAG_SPACE);
+                          && (outstanding_after < TAG_SPACE) && (start_marked_q || !start_phase_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -212,7 +220,11 @@ module rz_fabric_ctrl
       if (accept) begin
         next_tag_q <= next_tag_q + 1'b1;
       end
-      if (ack_hit) begin
+      // A resend retires every outstanding command. One accepted in the same
+      // cycle is not yet outstanding and stays in the window.
+      if (resend_mark) begin
+        oldest_tag_q <= next_tag_q;
+      end else if (ack_hit) begin
         oldest_tag_q <= oldest_tag_q + ack_retired;
       end
     end
@@ -233,13 +245,13 @@ module rz_fabric_ctrl
       quiet_q         <= '0;
       timeout_armed_q <= 1'b1;
     end else begin
-      if (ack_hit || (outstanding == '0)) begin
+      if (ack_hit || resend_mark || (outstanding == '0)) begin
         quiet_q <= '0;
       end else if (slot_start_i && (quiet_q != '1)) begin
         quiet_q <= quiet_q + 1'b1;
       end
 
-      if (ack_hit) begin
+      if (ack_hit || resend_mark) begin
         timeout_armed_q <= 1'b1;
       end else if (timeout) begin
         timeout_armed_q <= 1'b0;

@@ -21,7 +21,7 @@ greedy: depth 32
 iter: depth 12
 async: depth 36
 voq: depth 6
-seq: depth 40
+seq: depth 56
 sorter: depth 8
 regs: depth 8
 flag: depth 40

@@ -300,30 +300,41 @@ module rz_reconfig_seq_formal
   // Command window and acknowledgments
   // ---------------------------------------------------------------------------
   // Tags are counted one bit wider than the channel (sections 10.2 and
-  // 10.3). Before the first acceptance every acknowledgment is ignored
-  // (section 12).
+  // 10.3). Before the first acceptance every acknowledgment and every resend
+  // is ignored (sections 10.4 and 12). A resend retires the window at the
+  // first boundary after its write, which is the boundary of its pulse when
+  // the write completes in the last cycle of a slot (section 10.4).
   logic               started_q;
+  logic               resend_wait_q;
+  logic               resend_live;
+  logic               resend_boundary;
   logic [COUNT_W-1:0] next_q;
   logic [COUNT_W-1:0] oldest_q;
   logic [COUNT_W-1:0] window;
   logic [  TAG_W-1:0] ack_distance;
   logic               ack_valid;
 
-  assign window       = next_q - oldest_q;
-  assign ack_distance = fab_ack_tag_i - oldest_q[TAG_W-1:0];
-  assign ack_valid    = fab_ack_valid_i && started_q && (COUNT_W'(ack_distance) < window);
+  assign resend_live     = resend_i && started_q;
+  assign resend_boundary = slot_start && (resend_wait_q || resend_live);
+  assign window          = next_q - oldest_q;
+  assign ack_distance    = fab_ack_tag_i - oldest_q[TAG_W-1:0];
+  assign ack_valid       = fab_ack_valid_i && started_q && (COUNT_W'(ack_distance) < window);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      next_q    <= '0;
-      oldest_q  <= '0;
+      started_q     <= 1'b0;
+      resend_wait_q <= 1'b0;
+      next_q        <= '0;
+      oldest_q      <= '0;
     end else begin
       if (accept) begin
         started_q <= 1'b1;
         next_q    <= next_q + 1'b1;
       end
-      if (ack_valid) begin
+      resend_wait_q <= (resend_wait_q || resend_live) && !slot_start;
+      if (resend_boundary) begin
+        oldest_q <= next_q;
+      end else if (ack_valid) begin
         oldest_q <= oldest_q + COUNT_W'(ack_distance) + 1'b1;
       end
     end
@@ -397,8 +408,8 @@ module rz_reconfig_seq_formal
     for (int side = 0; side < SIDES; side++) begin
       for (int p = 0; p < N_PORTS; p++) begin
         guard_end[side][p] = slot_start && (left_q[side][p] == CFG_W'(1));
-        retired[side][p]   = ack_valid &&
-                             (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance);
+        retired[side][p]   = resend_boundary || (ack_valid &&
+                             (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance));
       end
     end
   end
@@ -533,6 +544,7 @@ module rz_reconfig_seq_formal
       a_next_tag : assert (u_dut.u_fabric_ctrl.next_tag_q == next_q);
       a_oldest_tag : assert (u_dut.u_fabric_ctrl.oldest_tag_q == oldest_q);
       a_started : assert (u_dut.u_fabric_ctrl.start_phase_q == !started_q);
+      a_resend_wait : assert (u_dut.u_fabric_ctrl.resend_q == resend_wait_q);
       a_window : assert (window <= COUNT_W'(1 << TAG_W));
       a_window_open : assert (!u_dut.u_fabric_ctrl.cmd_valid_q || (window < COUNT_W'(1 << TAG_W)));
     end

@@ -21,6 +21,7 @@ module rz_reconfig_seq_checker
 
     // Time base and grants
     input logic                           slot_start_o,
+    input logic [STAMP_W-1:0]             slot_count_o,
     input logic                           frame_start_o,
     input logic                           snap_pulse,
     input logic [N_PORTS-1:0]             grant_valid_o,
@@ -291,33 +292,80 @@ module rz_reconfig_seq_checker
     end
   end
 
-  // Command window and acknowledgments, ignored before the first acceptance
+  // Command window and acknowledgments, ignored before the first acceptance.
+  // A resend counts from the first acceptance and retires the window at the
+  // boundary after its pulse, or at the boundary of the pulse itself.
   logic               started_q;
+  logic               resend_wait_q;
+  logic               resend_live;
+  logic               resend_boundary;
   logic [COUNT_W-1:0] next_q;
   logic [COUNT_W-1:0] oldest_q;
   logic [COUNT_W-1:0] window;
   logic [  TAG_W-1:0] ack_distance;
   logic               ack_valid;
 
-  assign window       = next_q - oldest_q;
-  assign ack_distance = fab_ack_tag_i - oldest_q[TAG_W-1:0];
-  assign ack_valid    = fab_ack_valid_i && started_q && (COUNT_W'(ack_distance) < window);
+  assign resend_live     = cfg.resend && started_q;
+  assign resend_boundary = slot_start_o && (resend_wait_q || resend_live);
+  assign window          = next_q - oldest_q;
+  assign ack_distance    = fab_ack_tag_i - oldest_q[TAG_W-1:0];
+  assign ack_valid       = fab_ack_valid_i && started_q && (COUNT_W'(ack_distance) < window);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      next_q    <= '0;
-      oldest_q  <= '0;
+      started_q     <= 1'b0;
+      resend_wait_q <= 1'b0;
+      next_q        <= '0;
+      oldest_q      <= '0;
     end else begin
       if (accept) begin
         started_q <= 1'b1;
         next_q    <= next_q + 1'b1;
       end
-      if (ack_valid) begin
+      resend_wait_q <= (resend_wait_q || resend_live) && !slot_start_o;
+      if (resend_boundary) begin
+        oldest_q <= next_q;
+      end else if (ack_valid) begin
         oldest_q <= oldest_q + COUNT_W'(ack_distance) + 1'b1;
       end
     end
   end
+
+  // Start phase: the start command is the first one presented, and not
+  // before the boundary of slot ACK_TIMEOUT
+  logic start_boundary_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      start_boundary_q <= 1'b0;
+    end else if (slot_start_o && (slot_count_o >= STAMP_W'(cfg.cfg.ack_timeout))) begin
+      start_boundary_q <= 1'b1;
+    end
+  end
+
+  a_start_quiet :
+  assert property (!started_q && fab_cmd_valid_o |-> start_boundary_q);
+
+  a_start_full :
+  assert property (!started_q && fab_cmd_valid_o |-> (fab_cmd_in_mask_o == '1)
+                                                  && (fab_cmd_out_mask_o == '1)
+                                                  && (fab_cmd_tag_o == '0));
+
+  // Only the start boundary marks every port in the start phase
+  a_start_resend_dropped :
+  assert property (!started_q && mark_all |-> slot_start_o && !start_boundary_q
+                                              && (slot_count_o >= STAMP_W'(cfg.cfg.ack_timeout)));
+
+  // Resend boundary: every port marked and the window emptied, apart from a
+  // command accepted in that cycle
+  a_resend_mark :
+  assert property (resend_boundary |-> mark_all);
+
+  a_resend_retire :
+  assert property (resend_boundary |=> (outstanding == COUNT_W'($past(accept))));
+
+  a_window_match :
+  assert property (outstanding == window);
 
   // A port changes when its map entry or partner changes, or at a mark of all
   logic       [N_PORTS-1:0]             partner_valid;
@@ -376,8 +424,8 @@ module rz_reconfig_seq_checker
     for (int side = 0; side < 2; side++) begin
       for (int p = 0; p < N_PORTS; p++) begin
         guard_end[side][p] = slot_start_o && (left_q[side][p] == CFG_W'(1));
-        retired[side][p]   = ack_valid &&
-                             (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance);
+        retired[side][p]   = resend_boundary || (ack_valid &&
+                             (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance));
       end
     end
   end
@@ -494,6 +542,15 @@ module rz_reconfig_seq_checker
 
   c_resend :
   cover property (cfg.resend);
+
+  c_resend_at_boundary :
+  cover property (slot_start_o && resend_live && !resend_wait_q);
+
+  c_resend_in_start :
+  cover property (cfg.resend && !started_q);
+
+  c_resend_full_window :
+  cover property (resend_boundary && (outstanding == TAG_SPACE));
 
   c_mode_switch :
   cover property (enable_q && cfg.cfg.enable && (cfg.cfg.mode != mode_q));

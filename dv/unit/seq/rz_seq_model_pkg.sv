@@ -126,6 +126,10 @@ package rz_seq_model_pkg;
     int                      seen_start_commands;
     int                      seen_stuck_ports;
     int                      seen_held_pending;
+    int                      seen_resend_at_boundary;
+    int                      seen_resend_in_start;
+    int                      seen_resend_retire;
+    int                      seen_resend_full_window;
 
     // Time base
     longint                  cycle;
@@ -296,6 +300,8 @@ package rz_seq_model_pkg;
       bit                      active;
       bit                      ack_hit;
       bit                      ack_bad;
+      bit                      resend_live;
+      bit                      resend_mark;
       int                      hit_index;
       rz_command               hit;
       bit        [N_PORTS-1:0] in_changed;
@@ -320,6 +326,11 @@ package rz_seq_model_pkg;
       exp_ev_bad_ack       = next_bad_ack;
       exp_ev_skipped       = next_skipped;
       clear_next_events();
+
+      // A resend before the start command is accepted is dropped
+      resend_live = resend && !start_phase;
+      resend_mark = 1'b0;
+      if (resend && start_phase) seen_resend_in_start++;
 
       // Acknowledgment against the commands outstanding at the cycle start
       ack_hit   = 1'b0;
@@ -362,8 +373,10 @@ package rz_seq_model_pkg;
           delivered = 1'b0;
         end
 
-        // Command from the changes of earlier boundaries
-        if (!cmd_waiting && ((in_pending | out_pending) != '0)) begin
+        // Command from the changes of earlier boundaries, none before the
+        // start boundary
+        if (!cmd_waiting && ((in_pending | out_pending) != '0) && (start_marked || !start_phase))
+            begin
           if (outstanding.size() < TAG_SPACE) begin
             cmd_waiting    = 1'b1;
             cmd_conn_valid = map_valid;
@@ -413,9 +426,14 @@ package rz_seq_model_pkg;
           end
           change_valid = 1'b0;
         end
-        if (resend_request) begin
+        // Resend of this boundary, including a pulse in the boundary cycle
+        resend_mark = resend_request || resend_live;
+        if (resend_mark) begin
           in_changed  = '1;
           out_changed = '1;
+          if (resend_live && !resend_request) seen_resend_at_boundary++;
+          if (outstanding.size() != 0) seen_resend_retire++;
+          if (outstanding.size() == TAG_SPACE) seen_resend_full_window++;
         end
         resend_request = 1'b0;
         // First boundary at or past slot ACK_TIMEOUT, in case the value moved
@@ -531,8 +549,16 @@ package rz_seq_model_pkg;
       end
       next_bad_ack = ack_bad;
 
+      // A resend retires what is still outstanding, without an acknowledgment,
+      // and arms the timeout again
+      if (resend_mark) begin
+        outstanding.delete();
+        quiet = 0;
+        armed = 1'b1;
+      end
+
       // Acceptance
-      exp_accept   = cmd_waiting && ready && rst_n;
+      exp_accept = cmd_waiting && ready && rst_n;
       if (exp_accept) begin
         rz_command command;
         command                 = new();
@@ -566,7 +592,7 @@ package rz_seq_model_pkg;
         end else if (frame) begin
           start_pending = 1'b0;
         end
-        resend_request |= resend;
+        resend_request |= resend_live && !boundary;
       end
       cycle++;
     endfunction

@@ -862,6 +862,35 @@ module tb_rz_reconfig_seq;
     cycles(4000);
   endtask
 
+  // Resends in the start phase, in boundary cycles and after a run of lost
+  // acknowledgments. The window fills only at 64 ports.
+  task automatic resend_corners();
+    rz_cfg_t value;
+    start_scenario("resend_corners", 3);
+    for (int round = 0; round < 6; round++) begin
+      cycles(int'(scene_rng.range(20, 80)));
+      pulse_resend();
+    end
+    value = frame_cfg(MODE_ASYNC, 16, 8, 3, 2, 300);
+    write_cfg(value);
+    cycles(1200);
+    for (int round = 0; round < 24; round++) begin
+      @(posedge clk iff slot_start);
+      cycles(int'(scene_rng.range(12, 17)));
+      pulse_resend();
+      cycles(int'(scene_rng.range(40, 120)));
+    end
+
+    // Every acknowledgment lost for 90 slots, then a resend
+    connect_percent  = 90;
+    ack_lost_percent = 100;
+    cycles(16 * 90);
+    pulse_resend();
+    cycles(16 * 4);
+    ack_lost_percent = 0;
+    cycles(4000);
+  endtask
+
   task automatic reset_in_traffic();
     rz_cfg_t value;
     start_scenario("reset_in_traffic", 2);
@@ -929,6 +958,7 @@ module tb_rz_reconfig_seq;
         modes_and_rewrites();
         resend_flood();
         reset_in_traffic();
+        resend_corners();
       end
       "greedy_in_time":     greedy_in_time();
       "iter_late_results":  iter_late_results();
@@ -938,6 +968,7 @@ module tb_rz_reconfig_seq;
       "modes_and_rewrites": modes_and_rewrites();
       "resend_flood":       resend_flood();
       "reset_in_traffic":   reset_in_traffic();
+      "resend_corners":     resend_corners();
       default:              $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -963,11 +994,22 @@ module tb_rz_reconfig_seq;
     report("resets with a waiting command", cover_reset_waiting);
     report("tag wraps past idle input", int'(cover_idle_commands > (1 << TAG_W)));
     report("merged changes", model.seen_merges);
-    report("full tag window", model.seen_full_window);
+    // A resend retires the window, and every outstanding command then keeps
+    // an input and an output of its own busy, so a full window needs 64 ports.
+    if (N_PORTS >= (1 << TAG_W)) begin
+      report("full tag window", model.seen_full_window);
+    end else begin
+      $display("  %-24s %0d, unreachable below 64 ports", "full tag window",
+               model.seen_full_window);
+    end
     report("busy leaves", model.seen_leaves);
     report("start commands", model.seen_start_commands);
     report("stuck skipped ports", model.seen_stuck_ports);
     report("leaves held by pending", model.seen_held_pending);
+    report("resends at a boundary", model.seen_resend_at_boundary);
+    report("resends in start phase", model.seen_resend_in_start);
+    report("resends retiring", model.seen_resend_retire);
+    if (N_PORTS >= (1 << TAG_W)) report("resends on full window", model.seen_resend_full_window);
     $display("TEST PASSED");
     $finish;
   end
