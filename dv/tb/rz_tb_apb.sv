@@ -65,6 +65,9 @@ module rz_tb_apb
         shared.apb_rdata = prdata_i;
         shared.apb_slverr = pslverr_i;
         shared.apb_complete_cycle = now();
+        if (request.write && (request.addr == REG_COMMAND) && request.strb[0]
+            && ((request.data & COMMAND_RESEND) != 0) && (pslverr_i !== 1'b1))
+          shared.resend_write_cycle = now();
         shared.apb_completed++;
         @(posedge clk_i);
         #2;

@@ -52,6 +52,9 @@ module rz_tb_fabric
   outstanding_t outstanding            [      $];
   plan_t        plans                  [      $];
   bit           ignoring;
+  longint       start_accept_cycle;
+  longint       resend_cycle;
+  longint       resend_seen;
   longint       serial_next;
   bit           serial_done            [longint];
 
@@ -80,6 +83,9 @@ module rz_tb_fabric
   initial begin
     shared = env();
     ignoring = 1;
+    start_accept_cycle = -1;
+    resend_cycle = -1;
+    resend_seen = -1;
     serial_next = 0;
     abs_slot = 0;
     boundaries_without_ack = 0;
@@ -215,6 +221,7 @@ module rz_tb_fabric
     int           delay;
     check_command();
     if (outstanding.size() == 0) boundaries_without_ack = 0;
+    if (ignoring) start_accept_cycle = cycle;
     ignoring = 0;
     shared.commands_accepted++;
     shared.commands_since_reset++;
@@ -314,6 +321,7 @@ module rz_tb_fabric
     bit     fire;
     int     fire_tag;
     int     bogus_tag;
+    bit     resend_now;
     cycle = now() - 1;
     if (rng == null) rng = new(stream_seed(shared.seed, 1000));
 
@@ -323,6 +331,9 @@ module rz_tb_fabric
       foreach (plans[k]) serial_done[plans[k].serial] = 1;
       plans.delete();
       ignoring = 1;
+      start_accept_cycle = -1;
+      resend_cycle = -1;
+      resend_seen = shared.resend_write_cycle;
       boundaries_without_ack = 0;
       timeout_armed = 1;
       shared.commands_since_reset = 0;
@@ -349,8 +360,27 @@ module rz_tb_fabric
       end
     end
 
-    // Acknowledgment, then command, in the same cycle
+    // A RESEND write marks the first boundary after its cycle. One that
+    // completes before the start command is accepted is dropped (section 10.4).
+    if (shared.resend_write_cycle != resend_seen && rst_ni === 1'b1) begin
+      resend_seen  = shared.resend_write_cycle;
+      resend_cycle = resend_seen;
+    end
+    resend_now = 0;
+    if (resend_cycle >= 0 && cycle > resend_cycle && slot_start_i === 1'b1 && rst_ni === 1'b1) begin
+      resend_now   = !ignoring && resend_cycle >= start_accept_cycle;
+      resend_cycle = -1;
+    end
+
+    // Acknowledgment, then resend, then command, in the same cycle. A resend
+    // retires every outstanding command without an acknowledgment and arms
+    // the timeout again.
     if (ack_valid_o === 1'b1 && rst_ni === 1'b1) observe_ack(int'(ack_tag_o), cycle);
+    if (resend_now) begin
+      outstanding.delete();
+      boundaries_without_ack = 0;
+      timeout_armed = 1;
+    end
     if (cmd_valid_i === 1'b1 && cmd_ready_o === 1'b1 && rst_ni === 1'b1) accept_command(cycle);
 
     // Cells sent in this slot cross in the next one

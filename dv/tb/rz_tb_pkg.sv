@@ -572,6 +572,7 @@ package rz_tb_pkg;
     logic            [31:0] apb_rdata;
     logic                   apb_slverr;
     longint                 apb_complete_cycle                            = -1;
+    longint                 resend_write_cycle                            = -1;
 
     function new();
       foreach (traffic[i]) begin

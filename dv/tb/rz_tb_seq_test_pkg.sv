@@ -202,9 +202,10 @@ package rz_tb_seq_test_pkg;
     // -------------------------------------------------------------------------
     // RESEND with a full window of lost commands
     // -------------------------------------------------------------------------
-    // The fabric driver loses every command, as after a reset of its own, until
-    // 64 commands are outstanding. Once it answers again, a resend is the
-    // recovery that sections 10.3 and 10.4 give, and its command must go out.
+    // The fabric driver loses every command of 64 resends, as after a reset of
+    // its own. Each resend retires the commands still outstanding, so none is
+    // skipped. Once the driver answers again, a resend is the recovery that
+    // sections 10.3 and 10.4 give, and its command must go out.
     task test_resend_window_full();
       cfg_t   cfg;
       longint accepted_before;
@@ -231,8 +232,9 @@ package rz_tb_seq_test_pkg;
       wait_command(accepted_before, 8, "resend with 64 lost commands outstanding");
       expect_full_masks("recovery resend");
       wait_fabric_quiet();
-      check_and_clear_error(ERR_SKIPPED_ACK, "lost commands skipped by the recovery");
-      check_and_clear_error(ERR_ACK_TIMEOUT, "acknowledgment timeout of the lost commands");
+      check_status("lost commands retired by the resends");
+      check_error_counter(ERR_SKIPPED_ACK, "lost commands retired by the resends");
+      check_error_counter(ERR_BAD_ACK, "lost commands retired by the resends");
       finish_run();
     endtask
 
@@ -241,7 +243,8 @@ package rz_tb_seq_test_pkg;
     // -------------------------------------------------------------------------
     // Section 10.4 places the start command at the boundary after the one of
     // slot ACK_TIMEOUT, and section 12 ignores acknowledgments until then. A
-    // resend written in slot 2 after reset changes neither.
+    // resend written in slot 2 after reset has no effect, so no command goes
+    // out before the start command.
     task test_resend_before_start();
       logic   [31:0] acks;
       longint        accepted_before;
@@ -261,10 +264,16 @@ package rz_tb_seq_test_pkg;
       end
       accepted_before = shared.commands_since_reset;
       reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_command(accepted_before, 4, "resend before the start command");
-      slot += 2;
-      expect_full_masks("resend before the start command");
+      repeat (2) begin
+        wait_boundary();
+        slot++;
+      end
       wait_cycles(6);
+      if (shared.commands_since_reset != accepted_before)
+        problems.push_back($sformatf(
+                           "%0d commands accepted after a RESEND in the start phase, expected none",
+                           shared.commands_since_reset - accepted_before
+                           ));
       reg_read(counter_addr(CNT_ACKS), acks);
       result("acks_before_start", $sformatf("%0d", acks));
       if (acks != 0)
@@ -278,10 +287,11 @@ package rz_tb_seq_test_pkg;
       start_boundary = shared.last_boundary;
       wait_cycles(2);
       result("start_boundary", $sformatf("%0d", start_boundary));
-      if (shared.commands_since_reset == accepted_before ||
+      if (shared.commands_since_reset != accepted_before + 1 ||
           shared.last_accept_cycle != start_boundary)
         problems.push_back($sformatf(
-                           "no start command at the boundary of slot %0d (cycle %0d), last in cycle %0d",
+                           "%0d commands, expected the start command alone at the boundary of slot %0d (cycle %0d), last in cycle %0d",
+                           shared.commands_since_reset - accepted_before,
                            timeout_slots + 1,
                            start_boundary,
                            shared.last_accept_cycle

@@ -941,9 +941,11 @@ package rz_tb_test_pkg;
       shared.lose_all = 0;
       check_and_clear_error(ERR_ACK_TIMEOUT, "acknowledgment timeout");
 
-      // Software resend: one command with every mask set
+      // Software resend: one command with every mask set. It retires the lost
+      // commands without an acknowledgment, so it skips none (section 10.4).
       resend();
-      check_and_clear_error(ERR_SKIPPED_ACK, "commands skipped by the resend");
+      check_status("lost commands retired by the resend");
+      check_error_counter(ERR_SKIPPED_ACK, "lost commands retired by the resend");
       wait_frames(4);
       if (shared.grants_seen == 0) $fatal(1, "no grants after the resend");
       finish_run();
@@ -952,6 +954,7 @@ package rz_tb_test_pkg;
     task test_ack_wrong_tag();
       cfg_t   cfg;
       longint limit;
+      longint accepted_before;
       bring_up();
       cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
       program_config(cfg);
@@ -973,7 +976,27 @@ package rz_tb_test_pkg;
       shared.lose_count = 1;
       limit = now() + 20 * frame_cycles();
       while (shared.expected_errors[ERR_SKIPPED_ACK] == 0 && now() < limit) next_cycle();
-      if (shared.expected_errors[ERR_SKIPPED_ACK] == 0) resend();
+      if (shared.expected_errors[ERR_SKIPPED_ACK] == 0) begin
+        // Every port waits on the lost command, so no later command can skip
+        // it, and a resend retires it without a skip (section 10.4). Two
+        // resends while ready is low queue two full-map commands. Both are
+        // accepted after the resend boundaries, the first is lost, and the
+        // acknowledgment of the second skips it.
+        shared.lose_count      = 0;
+        shared.force_ready_low = 1;
+        reg_write(REG_COMMAND, COMMAND_RESEND);
+        wait_slots(3);
+        reg_write(REG_COMMAND, COMMAND_RESEND);
+        wait_slots(2);
+        accepted_before        = shared.commands_since_reset;
+        shared.lose_count      = 1;
+        shared.force_ready_low = 0;
+        limit                  = now() + 8 * longint'(shared.active_cfg.slot_len);
+        while (shared.commands_since_reset < accepted_before + 2) begin
+          next_cycle();
+          if (now() > limit) $fatal(1, "the two resend commands were not accepted");
+        end
+      end
       wait_fabric_quiet();
       check_and_clear_error(ERR_SKIPPED_ACK, "skipped acknowledgment");
 
