@@ -286,3 +286,40 @@ Interface Specification.
      - Medium
      - Inner modules are merged before the modules that hold them.
      - The merge count that make synth-units logs per module
+   * - D16
+     - A COMMAND.RESEND write completing in the last cycle of a slot. Its
+       pulse reached the fabric control in the boundary cycle, where only the
+       registered request was read, so every port was marked one slot late.
+     - Medium
+     - The pulse of a boundary cycle marks that boundary and is not held for
+       the next one (section 10.4).
+     - Top test resend_slot_end; unit test seq_all; assertion a_resend_mark
+   * - D18
+     - A RESEND written after reset and before the start command. A command
+       with tag 0 went out before the start boundary, and its acceptance
+       ended the start phase, so the start command was never sent and an
+       acknowledgment with tag 0 left over from before the reset could
+       release ports.
+     - High
+     - A resend has no effect until the start command is accepted, and no
+       command is presented in the start phase before the start boundary
+       (section 10.4).
+     - Unit test seq_all; assertions a_start_quiet, a_start_full and
+       a_start_resend_dropped; top test resend_before_start, a known issue
+       while the reference model still sends a command for such a resend
+   * - D19
+     - 64 commands outstanding, all lost. No command could be presented, so
+       a resend never went out and every port stayed busy until reset.
+     - High
+     - At the boundary marked by a resend every outstanding command is
+       retired without an acknowledgment, and the acknowledgment timeout is
+       armed again (sections 10.3 and 10.4). A command accepted in that cycle
+       is not yet outstanding (section 10.2) and stays in the window. Once
+       resends retire the window, every outstanding command holds an input
+       and an output of its own busy, so the window can fill only at 64
+       ports, a size that the small builds do not reach.
+     - Unit test seq_all; assertions a_resend_retire and a_window_match;
+       proof progress.seq. Top tests resend_window_full, ack_lost_resend and
+       ack_wrong_tag check retirement after lost commands, not a full window,
+       and fail the reference model check while the model leaves retired
+       commands outstanding.
