@@ -227,7 +227,9 @@ package rz_tb_seq_test_pkg;
       wait_fabric_quiet();
       if (shared.expected_errors[ERR_SKIPPED_ACK] != 0)
         $fatal(1, "the fabric model expected skipped acknowledgments of retired commands");
-      check_status("after the recovery resend");
+      check_status("lost commands retired by the resends");
+      check_error_counter(ERR_SKIPPED_ACK, "lost commands retired by the resends");
+      check_error_counter(ERR_BAD_ACK, "lost commands retired by the resends");
       finish_run();
     endtask
 
@@ -264,8 +266,8 @@ package rz_tb_seq_test_pkg;
       wait_cycles(6);
       if (shared.commands_since_reset != accepted_before)
         problems.push_back($sformatf(
-                           "command accepted in cycle %0d after a resend before the start command",
-                           shared.last_accept_cycle
+                           "%0d commands accepted after a RESEND in the start phase, expected none",
+                           shared.commands_since_reset - accepted_before
                            ));
       reg_read(counter_addr(CNT_ACKS), acks);
       result("acks_before_start", $sformatf("%0d", acks));
@@ -280,10 +282,11 @@ package rz_tb_seq_test_pkg;
       start_boundary = shared.last_boundary;
       wait_cycles(2);
       result("start_boundary", $sformatf("%0d", start_boundary));
-      if (shared.commands_since_reset == accepted_before ||
+      if (shared.commands_since_reset != accepted_before + 1 ||
           shared.last_accept_cycle != start_boundary)
         problems.push_back($sformatf(
-                           "no start command at the boundary of slot %0d (cycle %0d), last in cycle %0d",
+                           "%0d commands, expected the start command alone at the boundary of slot %0d (cycle %0d), last in cycle %0d",
+                           shared.commands_since_reset - accepted_before,
                            timeout_slots + 1,
                            start_boundary,
                            shared.last_accept_cycle

@@ -955,6 +955,7 @@ package rz_tb_test_pkg;
     task test_ack_wrong_tag();
       cfg_t   cfg;
       longint limit;
+      longint accepted_before;
       bring_up();
       cfg = small_config(MODE_GREEDY, WEIGHT_LENGTH);
       program_config(cfg);
@@ -972,19 +973,33 @@ package rz_tb_test_pkg;
       wait_slots(2);
       check_and_clear_error(ERR_BAD_ACK, "acknowledgment of a tag not outstanding");
 
-      // One acknowledgment lost, and the next one skips it. Without a later
-      // command the resend retires it instead, and nothing is skipped.
+      // One acknowledgment lost, and the next one skips it
       shared.lose_count = 1;
       limit = now() + 20 * frame_cycles();
       while (shared.expected_errors[ERR_SKIPPED_ACK] == 0 && now() < limit) next_cycle();
-      if (shared.expected_errors[ERR_SKIPPED_ACK] == 0) resend();
-      wait_fabric_quiet();
-      if (shared.expected_errors[ERR_SKIPPED_ACK] != 0) begin
-        check_and_clear_error(ERR_SKIPPED_ACK, "skipped acknowledgment");
-      end else begin
-        check_status("lost acknowledgment retired by the resend");
-        check_error_counter(ERR_SKIPPED_ACK, "lost acknowledgment retired by the resend");
+      if (shared.expected_errors[ERR_SKIPPED_ACK] == 0) begin
+        // Every port waits on the lost command, so no later command can skip
+        // it, and a resend retires it without a skip (section 10.4). Two
+        // resends while ready is low queue two full-map commands. Both are
+        // accepted after the resend boundaries, the first is lost, and the
+        // acknowledgment of the second skips it.
+        shared.lose_count      = 0;
+        shared.force_ready_low = 1;
+        reg_write(REG_COMMAND, COMMAND_RESEND);
+        wait_slots(3);
+        reg_write(REG_COMMAND, COMMAND_RESEND);
+        wait_slots(2);
+        accepted_before        = shared.commands_since_reset;
+        shared.lose_count      = 1;
+        shared.force_ready_low = 0;
+        limit                  = now() + 8 * longint'(shared.active_cfg.slot_len);
+        while (shared.commands_since_reset < accepted_before + 2) begin
+          next_cycle();
+          if (now() > limit) $fatal(1, "the two resend commands were not accepted");
+        end
       end
+      wait_fabric_quiet();
+      check_and_clear_error(ERR_SKIPPED_ACK, "skipped acknowledgment");
 
       // Skipped ports stay busy until a command includes them again
       resend();
