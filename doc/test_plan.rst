@@ -105,7 +105,7 @@ only at N = 64, which is not instrumented (section 4.1).
      - c_async_release, c_async_kept_connection
    * - Partial reconfiguration, command backpressure and tag window
      - Unit seq_all; top fabric_not_ready
-     - c_partial_command, c_cmd_stalled, c_cmd_window_full
+     - c_partial_command, c_cmd_stalled
    * - Acknowledgments late, lost, skipped or with a wrong tag, and resend
      - Unit seq_all; top ack_late, ack_lost_resend, ack_wrong_tag
      - c_late_ack, c_ack_timeout, c_skipped_acks, c_bad_ack, c_resend
@@ -113,11 +113,11 @@ only at N = 64, which is not instrumented (section 4.1).
        the start command and after a run of lost commands, GUARD_LEN applied
        at a frame boundary, the timeout count at an acknowledgment and a
        superseded late acknowledgment
-     - Top resend_slot_end, resend_before_start, resend_window_full,
-       guard_rewrite_boundary, ack_timeout_count, late_ack_superseded,
-       ack_timeout_same_cycle; the reference model's unit tests of sections
-       10.1, 10.3 and 10.4
-     - None
+     - Unit seq_all (resend corners); top resend_slot_end,
+       resend_before_start, resend_window_full, guard_rewrite_boundary,
+       ack_timeout_count, late_ack_superseded, ack_timeout_same_cycle; the
+       reference model's unit tests of sections 10.1, 10.3 and 10.4
+     - c_resend_at_boundary, c_resend_in_start
    * - Reports for a port in mid-reconfiguration
      - Top report_busy_port
      - c_report_busy_input
@@ -176,7 +176,11 @@ may change to refill its backlog.
 
 The cover points are cover properties in the checkers, sampled on the rising
 clock edge outside reset. Each must be hit at least once by the tests of
-make test. They are listed in the following table.
+make test. They are listed in the following table. A full window of 64
+outstanding commands has no cover point: once a resend retires the window
+(Interface Specification, section 10.4), every outstanding command holds
+ports of its own busy, so the window can fill only at N = 64, which is not
+instrumented. The sequencer's unit testbench reports it at 64 ports.
 
 =========================  =================  =======================================================
 Cover point                Checker of         Hit when
@@ -205,7 +209,6 @@ c_async_release            rz_async_engine    A lock is released
 c_async_cap_expiry         rz_async_engine    A lock ends at the service cap
 c_async_kept_connection    rz_async_engine    A connection is kept without a lock
 c_cmd_stalled              rz_reconfig_seq    A fabric command is held with ready low
-c_cmd_window_full          rz_reconfig_seq    Every tag is outstanding
 c_partial_command          rz_reconfig_seq    A command changes some inputs, not all
 c_all_granted              rz_reconfig_seq    Every input is granted in one slot
 c_late_matching            rz_reconfig_seq    A late-matching event
@@ -214,6 +217,8 @@ c_ack_timeout              rz_reconfig_seq    An acknowledgment timeout
 c_bad_ack                  rz_reconfig_seq    A bad-acknowledgment event
 c_skipped_acks             rz_reconfig_seq    Acknowledgments are skipped
 c_resend                   rz_reconfig_seq    A resend is requested
+c_resend_at_boundary       rz_reconfig_seq    A resend pulse arrives in a slot boundary cycle
+c_resend_in_start          rz_reconfig_seq    A resend is requested before the start command
 c_mode_switch              rz_reconfig_seq    The active mode changes while enabled
 c_frame_len_change         rz_reconfig_seq    The active FRAME_LEN changes while enabled
 c_guard_len_change         rz_reconfig_seq    The active GUARD_LEN changes while enabled

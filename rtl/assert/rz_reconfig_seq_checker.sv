@@ -520,9 +520,6 @@ module rz_reconfig_seq_checker
   c_cmd_stalled :
   cover property (fab_cmd_valid_o && !fab_cmd_ready_i);
 
-  c_cmd_window_full :
-  cover property (outstanding == TAG_SPACE);
-
   c_partial_command :
   cover property (partial_command);
 
@@ -552,9 +549,6 @@ module rz_reconfig_seq_checker
 
   c_resend_in_start :
   cover property (cfg.resend && !started_q);
-
-  c_resend_full_window :
-  cover property (resend_boundary && (outstanding == TAG_SPACE));
 
   c_mode_switch :
   cover property (enable_q && cfg.cfg.enable && (cfg.cfg.mode != mode_q));
