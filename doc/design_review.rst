@@ -373,8 +373,7 @@ Specification.
        command is presented in the start phase before the start boundary
        (section 10.4).
      - Unit test seq_all; assertions a_start_quiet, a_start_full and
-       a_start_resend_dropped; top test resend_before_start, a known issue
-       while the reference model still sends a command for such a resend
+       a_start_resend_dropped; top test resend_before_start
    * - D19
      - 64 commands outstanding, all lost. No command could be presented, so
        a resend never went out and every port stayed busy until reset.
@@ -388,9 +387,7 @@ Specification.
        ports, a size that the small builds do not reach.
      - Unit test seq_all; assertions a_resend_retire and a_window_match;
        proof progress.seq. Top tests resend_window_full, ack_lost_resend and
-       ack_wrong_tag check retirement after lost commands, not a full window,
-       and fail the reference model check while the model leaves retired
-       commands outstanding.
+       ack_wrong_tag check retirement after lost commands, not a full window
    * - D20
      - ACK_TIMEOUT = 4 with command C1 acknowledged exactly in the slot
        boundary cycle B while command C2 is outstanding and not yet

@@ -293,9 +293,9 @@ and toggle coverage are not measured.
 ======================  ==================  ==================  ===============
 Measure                 Points              Before exclusions   Target
 ======================  ==================  ==================  ===============
-Line                    301 of 301, 100 %   301 of 307, 98.0 %  90 %
+Line                    306 of 306, 100 %   306 of 312, 98.1 %  90 %
 Branch                  321 of 321, 100 %   321 of 322, 99.7 %  90 %
-Cover points            37 of 37 hit        37 of 37 hit        Every one
+Cover points            38 of 38 hit        38 of 38 hit        Every one
 ======================  ==================  ==================  ===============
 
 Every unit reaches 100 % of its line and branch points after the exclusions.

@@ -56,18 +56,19 @@ and gate-level run of this RTL (see the known issues).
 
 | Folder | Contents |
 |---|---|
-| rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert) |
-| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants and their equivalence proofs (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test lists and hand-written traces (dv/tests/cases) |
+| rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert); Verilator lint waivers (rtl/lint) |
+| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants and their equivalence proofs (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test and coverage scripts (dv/scripts), test lists and hand-written traces (dv/tests/cases) |
 | doc/ | Interface specification, design review, test plan |
 | sw/ | C register header |
-| syn/ | OpenROAD flow configuration, constraints and reports |
+| syn/ | OpenROAD flow configuration, constraints, the unit merge script and the report script |
 
 ## Running
 
 The test command is `make ci`. `.ci/run` installs the Python packages of
-`dv/requirements.txt` and calls it as `make -j<slots> -k ci`, with one job
-slot per core and no more than one per 2.5 GB of memory. The EDA tools
-(Verilator 5, slang, Yosys with read_slang, SymbiYosys, eqy) must be on PATH,
+`dv/requirements.txt` and calls it as `make -j<slots> -k --output-sync=target
+ci JOBS=<slots>`, with one job slot per core and no more than one per 2.5 GB
+of memory. The EDA tools (Verilator 5, slang, Yosys with read_slang,
+SymbiYosys, eqy, Icarus Verilog and verible-verilog-format) must be on PATH,
 and a missing one fails the run.
 
 Under make -j the lint runs, elaborations, simulation builds, test runs, proof

@@ -138,7 +138,8 @@ moves while stale keys wait in the list is not covered. The register harness
 proves the clear rule for the four counters whose events are seen at the
 ports. The increments of the other counters are not proved, and neither are
 their read values. The one-cycle lag of the command and acknowledgment events
-is a property of rz_fabric_ctrl that no proof or assertion checks today.
+is taken as given here. It is asserted in simulation by a_command_event_lag
+and a_ack_event_lag in the sequencer's checker.
 
 The flag deadline is proved for greedy mode at N = 4 with SLOT_LEN = 16 and
 m = 5 only, for K = 6, 8 and 12. The harness reads the stamps, flags and sweep
