@@ -10,9 +10,12 @@ ASAP7. The ports, registers, timing rules and wait bounds are specified in
 `doc/interface.rst`.
 
 This is the 1.0 release candidate. The ID register reads 0x525A0100, version
-1.0, and every feature of the specification is present. Release sign-off
-still needs the timing fix of the iterative matcher at N = 64 and a layout
-and gate-level run of this RTL (see the known issues).
+1.0, every feature of the specification is present, and no known issue
+corrupts data or hangs the block. Every unit meets 425 MHz at N = 64 after
+synthesis, and the N = 4 netlist passes make gate. Release sign-off still
+needs a finished N = 4 layout of this RTL (make pnr), the timing of the whole
+design at N = 64 (make synth), whose one attempt ended in the netlist load,
+and an elaboration of the large build on this RTL (see the known issues).
 
 ## Block diagram
 
@@ -102,7 +105,9 @@ elaborated bodies are identical (syn/keep_units.tcl).
 ## Measured results
 
 Each figure names the target that measured it. Figures from unit testbenches
-are the worst seen in those runs, not proofs.
+are the worst seen in those runs, not proofs. The simulation figures come from
+a make ci run of this release's RTL and testbench, except where a row says
+otherwise.
 
 | Figure | Target | Value |
 |---|---|---|
@@ -113,112 +118,166 @@ are the worst seen in those runs, not proofs.
 | Asynchronous release-to-lock time, N = 64, heavy load | make test (top target_async_rematch) | Minimum 11, median 16, mean 20.3, 90th percentile 32, maximum 56 slots over 2,845 samples |
 | Asynchronous release to its round's decision, N = 16, heavy load | make test (top async_heavy) | 1,083 releases, every decision by cycle B + 8 of its slot, at most 7 cycles after the serve cycle of the release |
 | Asynchronous release-to-lock time, N = 16, heavy load | make test (top async_heavy) | Minimum 5, median 5, mean 8.8, 90th percentile 17, maximum 44 slots over 425 samples |
+| Asynchronous rounds against the rules of section 9.2, N = 16 | make test (top async_heavy, async_relock, wait_bound_async, async_mean_delay) | Every round of every top test worked out by the rematch monitor, no mismatch. async_relock: 1,804 releases, each inferred and reported |
 | Worst cell wait against the bound of section 14, N = 16, uniform load 0.95, every cell checked from the first | make test (top wait_bound_greedy, wait_bound_iter, wait_bound_async) | No cell over its bound. Greedy: worst 1,374 slots (its bound 3,228) over 45,629 cells. Iterative: worst 1,487 (24,954) over 79,042 cells. Asynchronous: worst 2,956 (125,640) over 132,593 cells |
-| Worst cell wait in the other tests with the per-cell check | make test (top greedy_basic, urgent_rivals, async_heavy) | greedy_basic 902 slots (bound 2,216) over 8,462 cells; urgent_rivals 210 (1,108) for the watched cell; async_heavy 1,155 (12,984) over 14,438 cells |
-| Flag setting across a weight change, N = 16 (D_FLAG 176 cycles) | make test (top flag_deadline, flag_deadline_hold) | Worst 16 cycles over 246 URGENT and 16 HS_SAT flags with 116 windows open at the change; worst 73 cycles across a snapshot hold; no flag set in a hold cycle. SS_SAT is not reached in these runs |
+| Flag setting across a weight change, N = 16 (D_FLAG 176 cycles) | make test (top flag_deadline, flag_deadline_hold) | Worst 16 cycles over 246 URGENT and 16 HS_SAT flags with 116 windows open at the change; worst 73 cycles across a snapshot hold; none late, and no flag set in a hold cycle. SS_SAT is not reached in these runs |
 | Flag setting at the shortest legal greedy frames, N = 16 (T = 19, K = 7, m = 6) | make test (top flag_deadline_short) | Worst 64 cycles over 480 URGENT flags, at most 2 snapshots counted in a window, none late |
+| Flag setting across a weight change, N = 64 (D_FLAG 464 cycles) | make test-long (top flag_deadline) | Worst 119 cycles over 4,046 URGENT and 64 HS_SAT flags with 1,697 windows open at the change, none late |
 | Flag setting across a freeze and a weight change, VOQ unit testbench, N = 16 | make test (unit voq_flag_deadline) | No late flag |
-| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16; 44 at N = 64, measured on the first split of the matcher, whose behaviour the final one matches cycle for cycle |
+| Snapshot hold seen at the ports, N = 16 | make test (every top test) | Holds of 2 to 8 cycles, every one ended with all inputs ready |
+| Error timing from the ports, N = 16 (section 11.4) | make test (top error_latency) | ERR_STATUS bit and error counter clear in cycle C + d - 1 and set in C + d, irq_o high from C + d + 1, with d = 3 for report and acknowledgment errors, the acknowledgment timeout and CFG at a write, and d = 2 for CFG at a frame boundary |
+| Sequencer requests meeting at slot and frame boundaries, N = 16 | make test (top resend_slot_end, resend_before_start, resend_window_full, guard_rewrite_boundary, ack_timeout_count, late_ack_superseded, ack_timeout_same_cycle) | Every test passes against the reference model |
+| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16; 44 at N = 64 on an earlier revision of equal behaviour, not rerun |
 | Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16 (bound 112); 205 at N = 64 (target 256) on an earlier revision, not rerun |
-| Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 4; 7 at N = 64 on an earlier revision, not rerun (plan 8) |
+| Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 4; 7 at N = 64 on an earlier revision, not rerun (bound 8 cycles, interface specification, section 7.1) |
 | Asynchronous round decision after the slot boundary | make test (unit async_all) | B + 8 in every round (target 8 cycles) |
-| Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells; the polling formula of Section III.B gives 2,395 slots |
+| Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells; the polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
-| Formal properties at N = 4 | make formal | Every one of 27 runs passed, the proofs by k-induction, including the flag deadline, the register response and the counter clear |
+| Formal properties at N = 4 | make formal | Every one of 27 runs passed, the proofs by k-induction |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
 | Mutants | make mutants | 29 of 30 rows killed; row 14 waived and proved equivalent |
-| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (301 of 301 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.0 % and 99.7 % before them; 37 of 37 cover points hit. N = 64 builds are not instrumented |
-| Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 882 s and 15.7 GB peak |
-| Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | See the table below. rz_iter_matcher fails by 1,601.6 ps |
-| CI on a clean clone, eight cores | .ci/run | 43 minutes with eight job slots, over the half-hour aim, the N = 64 build (12 minutes) and its target runs (12 to 20 minutes each) being the longest chain. That run was of the commit before the last fixes to the VOQ checker and to the CI elaboration parts. Every part passed except the large-build Verilator lint with checkers, and the two elaboration parts, which did not start. Both were run again on their own after the fixes, with make lint and make elab, and passed |
+| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them; 38 of 38 cover points hit. N = 64 builds are not instrumented |
+| Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
+| Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +400.6 ps (rz_reconfig_seq, from inputs). See the table below |
+| CI | .ci/run | This release on a clean clone with an empty HOME: 70 minutes with six job slots, while the N = 4 layout ran on the same eight cores. Every part passed except test-runs, in which the two greedy N = 64 target runs exceeded the runner's limit of 30 minutes per run under that load. Both passed when run again with the layout alone beside them, in 23 and 21 minutes, and their figures above come from those runs. The previous release candidate's clean-clone run took 38 minutes with eight slots |
 
 ## Timing at N = 64
 
-Whole-design synthesis of the large build has not been run to completion (see
-the known issues), so make synth-units synthesizes each unit on its own from
-the same configuration and SDC. The following table gives the unit results at
-N = 64 at the slow corner after synthesis, in picoseconds of setup slack
+make synth-units synthesizes each unit of the large build on its own, from the
+configuration and SDC of the whole design. The following table gives the unit
+results at the slow corner after synthesis, in picoseconds of setup slack
 against the 2,350 ps clock. Paths that cross a unit boundary are timed on each
 side against the SDC's port budget of 705 ps, and every input port is timed.
-Every figure comes from the RTL of this release.
+Every row comes from the RTL of this release. The cell counts include every
+instance of a merged module.
 
 | Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
 |---|---|---|---|---|---|
 | rz_voq_state (64 rz_voq_row, mapped once) | 2,461,122 | 226,764 | +816.0 | +1051.8 | +351.2 |
 | rz_weight_sorter (64 rz_sort_lane, mapped once) | 3,185,205 | 146,370 | +617.7 | +1517.4 | +513.8 |
 | rz_greedy_matcher (64 rz_greedy_lane, mapped once) | 416,850 | 10,333 | +1232.1 | +1545.7 | +1262.5 |
-| rz_iter_matcher (64 rz_iter_select, mapped once) | 2,441,074 | 132,237 | -1601.6 | +1545.7 | +1352.2 |
+| rz_iter_matcher (64 rz_iter_select, mapped once) | 2,376,074 | 134,285 | +441.5 | +1545.7 | +1065.0 |
 | rz_async_engine (128 rz_rr_arbiter, mapped once) | 323,645 | 31,688 | +1440.6 | +1544.8 | +815.2 |
-| rz_reconfig_seq | 68,118 | 5,175 | +1024.8 | +1364.2 | +454.6 |
+| rz_reconfig_seq | 68,752 | 5,175 | +994.4 | +1365.6 | +400.6 |
 | rz_regs | 10,740 | 1,015 | +971.1 | +960.9 | +417.7 |
 
-Every unit meets the clock except rz_iter_matcher, whose 30,752 failing
-endpoints are in the first tree level of the per-port selections, behind an
-unbuffered LFSR net of 2,036 loads (see the known issues). The rz_greedy_matcher,
-rz_async_engine and rz_reconfig_seq runs were made before the unread apply
-strobe was removed from the configuration interface. Their own source files
-are unchanged since, except for the removal of that strobe from the unused
-input sink of rz_reconfig_seq, so they map the same logic with one input port
-less. The cell counts include every instance of a merged module. Elaboration
-of the large build (make elab-large) ran to completion in 882 s with a peak of
-15.7 GB and found no latch, combinational loop, undriven or multiply driven
-net.
+Every unit meets the clock. The iterative matcher's worst path now starts at
+its phase register and ends in the first tree level of a selection. Its
+earlier failure (-1601.6 ps) came from one LFSR register that drove about
+2,000 tree inputs, and each rz_iter_select now registers its own copy of the
+tie-break fields (design review D14).
+
+The unit budgets compose into a bound on a path across two units only where
+neither unit passes the path on combinationally. A Yosys query of the formal
+build (not kept) found such paths from the active configuration through
+rz_voq_state to its key outputs and through rz_reconfig_seq to snap.mode,
+serve.req and the engine link (design review D15). These chains are timed
+only in the N = 4 layout.
+
+Synthesis of the whole rz_top at N = 64 (make synth) completed in Yosys:
+8,820,317 cells, 1.01 mm² of cell area, after 21 minutes of elaboration at a
+peak of 11.2 GB and 59 minutes of mapping at 2.7 GB. The timing of the whole
+design did not run. The OpenROAD netlist load (1_synth) was ended after
+90 seconds at 9.0 GB, when the machine's free memory fell to 1.1 GB with a
+make ci run beside it, and no second attempt fitted in the time that was
+left. The units' own netlist loads took 0.3 to 7.5 GB and their timing up to
+15.6 GB (rz_weight_sorter), about 22 GB and, by estimate, 40 GB summed over the units, so
+the whole design is not expected to time within the machine's 24 GB. This run
+was of the RTL before the sequencer's resend fixes, which change rz_fabric_ctrl
+only.
+
+Elaboration of the large build (make elab-large) ran to completion in 882 s
+with a peak of 15.7 GB and found no latch, combinational loop, undriven or
+multiply driven net. That run was made on the RTL before this release's
+changes to rz_iter_matcher, rz_iter_select and rz_fabric_ctrl, and was not
+repeated.
+
+## Layout at N = 4
+
+make pnr lays out the whole design at N = 4 from the same configuration and
+SDC, at both corners. On this release's RTL the run synthesized 52,853 cells,
+placed them, built the clock tree and routed globally with no overflow and no
+antenna violation. The timing after global routing left +114.2 ps of setup
+slack, with no hold violation left after repair. Detailed routing was stopped
+in its third optimization iteration with 1,287 violations still open, so the
+layout of this release is not finished and not signed off. The last completed
+layout, of an earlier revision, routed every net with no router DRC violation
+and no negative setup or hold slack at either corner. make gate ran on the
+synthesized netlist of this release's run and passed (see the measured
+results).
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
-None is listed at present.
+None is listed at present. No known issue corrupts data or hangs the block.
 
-- make pnr and make gate have not been run on this RTL. The layout started
-  on the RTL before this release's changes was stopped in detailed routing to
-  free memory for the N = 64 unit synthesis. The last completed layout (N = 4,
-  an earlier revision) routed every net with no router DRC violation and no
-  negative setup or hold slack at either corner. Release sign-off waits for
-  both runs on this RTL.
-- rz_iter_matcher fails the clock at N = 64 after synthesis (make
-  synth-units): worst setup slack -1601.6 ps on 30,752 endpoints, all in the
-  first tree level of the per-port selections. On the worst path, the net of
-  lfsr_q[0] drives 2,036 loads unbuffered and takes 2,261 ps of the 3,913 ps,
-  and the logic behind it takes 1,652 ps. Placement would buffer that net,
-  but the RTL is not yet fixed, for example with a copy of the LFSR state in
-  each selection. The iterative mode is not signed off at 425 MHz at N = 64.
-- The whole rz_top at N = 64 (about 8.9 million cells by the unit counts) has
-  not been synthesized. The timing of the sorter unit alone (3.2 million
-  cells) took 15.6 GB, so the whole design is not expected to fit the
-  machine's 24 GB, and no attempt was made in this release. The unit results
-  stand as the full-size timing. Paths across unit boundaries are timed on
-  each side against the port budget only, and hold is not checked after
+- The N = 4 layout of this RTL (make pnr) was stopped in detailed routing with
+  1,287 router violations open after global routing had met timing, so it is
+  not finished. make gate passed on its synthesized netlist.
+- The whole rz_top at N = 64 is synthesized (8,820,317 cells, make synth) but
+  not timed. One attempt ended in the OpenROAD netlist load at 9.0 GB with
+  another run sharing the machine, and a second attempt was not made. By the
+  unit figures the whole design needs about 40 GB to time. The unit results
+  of make synth-units stand as the full-size timing.
+- The unit timing does not bound the paths that pass combinationally through
+  rz_voq_state or rz_reconfig_seq from the active configuration into a third
+  unit (design review D15). They are timed only in the N = 4 layout, and no
+  multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- CI took 43 minutes on a clean clone with eight cores, over the half-hour
-  aim. An N = 64 build compiles with at most four jobs of its own outside the
-  job slots, and no two N = 64 builds run together. Its peak was 3.5 GB in
-  that run.
+- CI is over the half-hour aim: 38 minutes on a clean clone with eight slots
+  for the previous release candidate, and 70 minutes for this release with six
+  slots beside a layout. The greedy N = 64 target runs take 21 to 23 minutes
+  alone, close to the runner's limit of 30 minutes per run, and exceeded it
+  when the machine was shared. An N = 64 build compiles with at most four
+  jobs of its own outside the job slots, and no two N = 64 builds run
+  together.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
   N = 4 in greedy mode with SLOT_LEN = 16, m = 5 and K = 6, 8 and 12, against
   a model of the sorter backlog. At N = 16 and 64 it is argued in the VOQ row
-  and checked by a_flag_deadline and the top flag monitor in simulation. The
-  N = 64 run of flag_deadline (make test-long) has not been run. With greedy
+  and checked by a_flag_deadline and the top flag monitor in simulation
+  (flag_deadline at N = 64 in make test-long, none late). With greedy
   frames shorter than D_FLAG + G_BOUND + 8 cycles the window is lengthened by
-  D_SNAP per further snapshot, up to about 8,000 cycles at N = 64 with the
-  shortest legal frames.
-- Section 11.4 gives an error's ERR_STATUS bit and count within two cycles of
-  the event inside the block. Counted from the ports, a report or
-  acknowledgment error reaches ERR_STATUS three cycles after its transfer.
-  This was read from the RTL, not measured.
+  D_SNAP per further snapshot. By section 14.1 this reaches 15,696 cycles at
+  N = 64 (SLOT_LEN = 20, K = 14, m = 13), computed and not measured.
+- The large-build unit runs of make test-long (iterative matcher, greedy
+  matcher with the sorter drain at its limit) were not repeated on this
+  release's RTL. Their last figures are in the table above with the revision
+  they came from.
+- Elaboration of the large build (make elab-large) was last run on the RTL
+  before this release's changes to the iterative matcher and the fabric
+  control, and was not repeated.
+- A full window of 64 outstanding fabric commands can form only at N = 64,
+  because a resend retires the window (interface specification, section
+  10.4). No test reaches it, and it has no cover point. resend_window_full
+  checks the recovery after 64 lost resends instead.
+- The specification gives the end of a snapshot hold only as the sorter's
+  drain, at most 8 cycles (sections 4.2 and 7.1). The top flag monitor finds
+  each hold at the ports and checks its limit, every input ready at its end,
+  the drain of a backlog full in the serve cycle, and no flag set inside it.
+  A hold that ends early with every backlog below its limit is caught only in
+  that last case. The trace shows tready only for waiting reports and no
+  flags, so the reference model bounds the end of each hold rather than
+  finding it.
+- Stale-grant and late-matching errors are not timed from the ports by
+  error_latency. Neither can be caused for certain at N = 16, and a late
+  matching cannot occur with a legal configuration. Their delays in section
+  11.4 were read from the RTL.
+- An error counter counts a report or acknowledgment error whose transfer is
+  in the cycle of a CLEAR_COUNTERS write, one cycle off from FRAMES, GRANTS,
+  COMMANDS and ACKS (interface specification, section 11.5).
 - The formal harnesses refer to unit internals by name. The register proofs
-  cover the counter clear for FRAMES, GRANTS, COMMANDS and ACKS only. The
-  one-cycle lag of the command event, on which the COMMANDS clear relies, is
-  asserted in simulation (a_command_event_lag), and that of the
-  acknowledgment event is not.
-- The top flag monitor takes the end of a snapshot hold from the design's own
-  hold signal, and the trace model checks the first hold cycle only.
-- The asynchronous rematch check times each release against its round's
-  decision, which the engine interface shows once per round. A refused
-  request and a lock to the input's own output look the same on that
-  interface.
+  cover the counter clear for FRAMES, GRANTS, COMMANDS and ACKS only, and take
+  the one-cycle lags of the command and acknowledgment events as given. Both
+  lags are asserted in simulation (a_command_event_lag, a_ack_event_lag).
+- A lock on an input's own connection sends no command and raises no connect
+  strobe on the engine link, so in its own round it looks like a refused
+  request. The rematch monitor keeps its own copy of the arbitration state
+  and works out every round (section 9.2), so a wrong outcome shows at the
+  next release or connection. The monitor reads the VOQ keys inside the
+  block, and the gate-level build leaves it out.
 - Coverage counts Verilator's points, one per block of code. Expression and
   toggle coverage are not measured, and code that exists only at N = 64 has no
   points.
