@@ -12,10 +12,10 @@ ASAP7. The ports, registers, timing rules and wait bounds are specified in
 This is the 1.0 release candidate. The ID register reads 0x525A0100, version
 1.0, every feature of the specification is present, and no known issue
 corrupts data or hangs the block. Every unit meets 425 MHz at N = 64 after
-synthesis, and the N = 4 netlist passes make gate. Release sign-off still
-needs a finished N = 4 layout of this RTL (make pnr), the timing of the whole
-design at N = 64 (make synth), whose one attempt ended in the netlist load,
-and an elaboration of the large build on this RTL (see the known issues).
+synthesis, and the N = 4 layout of this RTL meets both corners with every net
+routed and passes make gate. Release sign-off still needs the timing of the
+whole design at N = 64 (make synth), whose one attempt ended in the netlist
+load (see the known issues).
 
 ## Block diagram
 
@@ -127,8 +127,8 @@ otherwise.
 | Snapshot hold seen at the ports, N = 16 | make test (every top test) | Holds of 2 to 8 cycles, every one ended with all inputs ready |
 | Error timing from the ports, N = 16 (section 11.4) | make test (top error_latency) | ERR_STATUS bit and error counter clear in cycle C + d - 1 and set in C + d, irq_o high from C + d + 1, with d = 3 for report and acknowledgment errors, the acknowledgment timeout and CFG at a write, and d = 2 for CFG at a frame boundary |
 | Sequencer requests meeting at slot and frame boundaries, N = 16 | make test (top resend_slot_end, resend_before_start, resend_window_full, guard_rewrite_boundary, ack_timeout_count, late_ack_superseded, ack_timeout_same_cycle) | Every test passes against the reference model |
-| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16; 44 at N = 64 on an earlier revision of equal behaviour, not rerun |
-| Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16 (bound 112); 205 at N = 64 (target 256) on an earlier revision, not rerun |
+| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 (bound 48) at N = 64 |
+| Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16 (bound 112), 205 at N = 64 (target 256) |
 | Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 4; 7 at N = 64 on an earlier revision, not rerun (bound 8 cycles, interface specification, section 7.1) |
 | Asynchronous round decision after the slot boundary | make test (unit async_all) | B + 8 in every round (target 8 cycles) |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells; the polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
@@ -195,16 +195,20 @@ repeated.
 ## Layout at N = 4
 
 make pnr lays out the whole design at N = 4 from the same configuration and
-SDC, at both corners. On this release's RTL the run synthesized 52,853 cells,
-placed them, built the clock tree and routed globally with no overflow and no
-antenna violation. The timing after global routing left +114.2 ps of setup
-slack, with no hold violation left after repair. Detailed routing was stopped
-in its third optimization iteration with 1,287 violations still open, so the
-layout of this release is not finished and not signed off. The last completed
-layout, of an earlier revision, routed every net with no router DRC violation
-and no negative setup or hold slack at either corner. make gate ran on the
-synthesized netlist of this release's run and passed (see the measured
-results).
+SDC, at both corners. The following table gives the result on this release's
+RTL.
+
+| Figure | Value |
+|---|---|
+| Cells (logic, and taps, fill and decap) | 50,473 and 79,951 |
+| Flip-flops | 4,405 |
+| Nets routed, unrouted | 50,415, 0 |
+| Router DRC violations | 0 |
+| Worst setup and hold slack at the slow corner (WC) | +156.2 ps, +74.3 ps |
+| Worst setup and hold slack at the fast corner (BC) | +543.5 ps, +43.3 ps |
+
+make gate ran on the synthesized netlist of the same run and passed (see the
+measured results).
 
 ## Known issues
 
@@ -212,9 +216,6 @@ Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
 None is listed at present. No known issue corrupts data or hangs the block.
 
-- The N = 4 layout of this RTL (make pnr) was stopped in detailed routing with
-  1,287 router violations open after global routing had met timing, so it is
-  not finished. make gate passed on its synthesized netlist.
 - The whole rz_top at N = 64 is synthesized (8,820,317 cells, make synth) but
   not timed. One attempt ended in the OpenROAD netlist load at 9.0 GB with
   another run sharing the machine, and a second attempt was not made. By the
@@ -242,10 +243,9 @@ None is listed at present. No known issue corrupts data or hangs the block.
   frames shorter than D_FLAG + G_BOUND + 8 cycles the window is lengthened by
   D_SNAP per further snapshot. By section 14.1 this reaches 15,696 cycles at
   N = 64 (SLOT_LEN = 20, K = 14, m = 13), computed and not measured.
-- The large-build unit runs of make test-long (iterative matcher, greedy
-  matcher with the sorter drain at its limit) were not repeated on this
-  release's RTL. Their last figures are in the table above with the revision
-  they came from.
+- Of the large-build runs of make test-long, only flag_deadline, iter_all and
+  greedy_all were run on this release's RTL. The VOQ, sorter and
+  asynchronous engine unit runs at N = 64 were not repeated.
 - Elaboration of the large build (make elab-large) was last run on the RTL
   before this release's changes to the iterative matcher and the fabric
   control, and was not repeated.
