@@ -138,6 +138,7 @@ otherwise.
 | Mutants | make mutants | 29 of 30 rows killed; row 14 waived and proved equivalent |
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them; 38 of 38 cover points hit. N = 64 builds are not instrumented |
 | Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
+| Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 1,214 s and 16.1 GB peak |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +400.6 ps (rz_reconfig_seq, from inputs). See the table below |
 | CI | .ci/run | This release on a clean clone with an empty HOME: 70 minutes with six job slots, while the N = 4 layout ran on the same eight cores. Every part passed except test-runs, in which the two greedy N = 64 target runs exceeded the runner's limit of 30 minutes per run under that load. Both passed when run again with the layout alone beside them, in 23 and 21 minutes, and their figures above come from those runs. The previous release candidate's clean-clone run took 38 minutes with eight slots |
 
@@ -186,11 +187,9 @@ the whole design is not expected to time within the machine's 24 GB. This run
 was of the RTL before the sequencer's resend fixes, which change rz_fabric_ctrl
 only.
 
-Elaboration of the large build (make elab-large) ran to completion in 882 s
-with a peak of 15.7 GB and found no latch, combinational loop, undriven or
-multiply driven net. That run was made on the RTL before this release's
-changes to rz_iter_matcher, rz_iter_select and rz_fabric_ctrl, and was not
-repeated.
+Elaboration of the large build of this RTL (make elab-large) ran to
+completion in 1,214 s with a peak of 16.1 GB and found no latch, combinational
+loop, undriven or multiply driven net.
 
 ## Layout at N = 4
 
@@ -246,9 +245,6 @@ None is listed at present. No known issue corrupts data or hangs the block.
 - Of the large-build runs of make test-long, only flag_deadline, iter_all and
   greedy_all were run on this release's RTL. The VOQ, sorter and
   asynchronous engine unit runs at N = 64 were not repeated.
-- Elaboration of the large build (make elab-large) was last run on the RTL
-  before this release's changes to the iterative matcher and the fabric
-  control, and was not repeated.
 - A full window of 64 outstanding fabric commands can form only at N = 64,
   because a resend retires the window (interface specification, section
   10.4). No test reaches it, and it has no cover point. resend_window_full
