@@ -13,9 +13,10 @@ This is the 1.0 release candidate. The ID register reads 0x525A0100, version
 1.0, every feature of the specification is present, and no known issue
 corrupts data or hangs the block. Every unit meets 425 MHz at N = 64 after
 synthesis, and the N = 4 layout of this RTL meets both corners with every net
-routed and passes make gate. Release sign-off still needs the timing of the
-whole design at N = 64 (make synth), whose one attempt ended in the netlist
-load (see the known issues).
+routed and passes make gate. The whole design at N = 64 is synthesized, but
+its timing (make synth) does not fit in the machine's 24 GB, so the release
+is signed off on the unit timing, and the release statement waits on that
+decision (see the known issues).
 
 ## Block diagram
 
@@ -177,15 +178,15 @@ only in the N = 4 layout.
 
 Synthesis of the whole rz_top at N = 64 (make synth) completed in Yosys:
 8,820,317 cells, 1.01 mm² of cell area, after 21 minutes of elaboration at a
-peak of 11.2 GB and 59 minutes of mapping at 2.7 GB. The timing of the whole
-design did not run. The OpenROAD netlist load (1_synth) was ended after
-90 seconds at 9.0 GB, when the machine's free memory fell to 1.1 GB with a
-make ci run beside it, and no second attempt fitted in the time that was
-left. The units' own netlist loads took 0.3 to 7.5 GB and their timing up to
-15.6 GB (rz_weight_sorter), about 22 GB and, by estimate, 40 GB summed over the units, so
-the whole design is not expected to time within the machine's 24 GB. This run
-was of the RTL before the sequencer's resend fixes, which change rz_fabric_ctrl
-only.
+peak of 11.2 GB and 59 minutes of mapping at 2.7 GB. The whole design could
+not be timed in the machine's 24 GB. In a first attempt the OpenROAD netlist
+load (1_synth) was ended at 9.0 GB, with a make ci run sharing the machine. In
+a second attempt, alone on the machine, the netlist load completed in 9
+minutes at a peak of 20.0 GB, and the timing report read the database in 76
+seconds and was ended at 21.1 GB, with 2.5 GB of memory left, before it gave
+any figure. Both attempts ran on the Yosys netlist of the RTL before the
+sequencer's resend fixes, which change rz_fabric_ctrl only (41,734 of the
+8.8 million cells). The unit results above stand as the full-size timing.
 
 Elaboration of the large build of this RTL (make elab-large) ran to
 completion in 1,214 s with a peak of 16.1 GB and found no latch, combinational
@@ -216,10 +217,10 @@ lists run in CI and are reported, and their failure does not fail the run.
 None is listed at present. No known issue corrupts data or hangs the block.
 
 - The whole rz_top at N = 64 is synthesized (8,820,317 cells, make synth) but
-  not timed. One attempt ended in the OpenROAD netlist load at 9.0 GB with
-  another run sharing the machine, and a second attempt was not made. By the
-  unit figures the whole design needs about 40 GB to time. The unit results
-  of make synth-units stand as the full-size timing.
+  not timed, because its timing does not fit in 24 GB. Of two attempts, the
+  second, alone on the machine, loaded the netlist at 20.0 GB and was ended
+  in the timing report at 21.1 GB before any figure. The unit results of
+  make synth-units stand as the full-size timing.
 - The unit timing does not bound the paths that pass combinationally through
   rz_voq_state or rz_reconfig_seq from the active configuration into a third
   unit (design review D15). They are timed only in the N = 4 layout, and no
