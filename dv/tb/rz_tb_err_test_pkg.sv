@@ -171,28 +171,6 @@ package rz_tb_err_test_pkg;
       cycle = now();
     endtask
 
-    task wait_accept(longint accepted_before, int slots, string what, output longint cycle);
-      longint limit;
-      limit = now() + longint'(slots) * longint'(shared.active_cfg.slot_len);
-      while (shared.commands_since_reset == accepted_before) begin
-        next_cycle();
-        if (now() > limit) $fatal(1, "%s: no command accepted", what);
-      end
-      cycle = shared.last_accept_cycle;
-    endtask
-
-    function int guard_boundaries();
-      int guard;
-      guard = int'(shared.active_cfg.guard_len);
-      return (guard - 1 > 1) ? guard - 1 : 1;
-    endfunction
-
-    function void set_ack_plan(int boundaries, int offset);
-      shared.ack_delay_min = boundaries;
-      shared.ack_delay_max = boundaries;
-      shared.ack_offset = offset;
-    endfunction
-
     // -------------------------------------------------------------------------
     // Timed reads
     // -------------------------------------------------------------------------
@@ -314,7 +292,7 @@ package rz_tb_err_test_pkg;
       int     guard;
       int     slot_len;
       wait_fabric_quiet();
-      guard = guard_boundaries();
+      guard = guard_boundaries(int'(shared.active_cfg.guard_len));
       slot_len = int'(shared.active_cfg.slot_len);
       case (rep % 4)
         0:       set_ack_plan(guard - 1, slot_len);
@@ -324,10 +302,11 @@ package rz_tb_err_test_pkg;
       endcase
       accepted_before = shared.commands_since_reset;
       reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_accept(accepted_before, 4, what, accepted);
+      wait_command(accepted_before, 4, what);
+      accepted = shared.last_accept_cycle;
 
       // Boundaries after the acceptance, up to and including the cycle of the acknowledgment
-      boundaries  = 0;
+      boundaries = 0;
       guard_cycle = -1;
       do begin
         next_cycle();
@@ -360,7 +339,8 @@ package rz_tb_err_test_pkg;
       set_ack_plan(timeout + 2, 2);
       accepted_before = shared.commands_since_reset;
       reg_write(REG_COMMAND, COMMAND_RESEND);
-      wait_accept(accepted_before, 4, what, accepted);
+      wait_command(accepted_before, 4, what);
+      accepted   = shared.last_accept_cycle;
       boundaries = 0;
       while (boundaries < timeout) begin
         next_cycle();
@@ -422,7 +402,8 @@ package rz_tb_err_test_pkg;
       preload(second, second, 4 * TEST_FRAME_LEN);
       wait_reports_sent();
       accepted_before = shared.commands_since_reset;
-      wait_accept(accepted_before, 2, {what, " lost command"}, accepted);
+      wait_command(accepted_before, 2, {what, " lost command"});
+      accepted = shared.last_accept_cycle;
       if (accepted != frame_at + longint'(shared.active_cfg.slot_len))
         $fatal(
             1,
@@ -438,7 +419,8 @@ package rz_tb_err_test_pkg;
       if (shared.lose_count != 0) $fatal(1, "%s: the lost command was not the first", what);
 
       accepted_before = shared.commands_since_reset;
-      wait_accept(accepted_before, TEST_FRAME_LEN + 2, {what, " second command"}, accepted);
+      wait_command(accepted_before, TEST_FRAME_LEN + 2, {what, " second command"});
+      accepted = shared.last_accept_cycle;
       if (accepted != frame_at + frame_cycles() + longint'(shared.active_cfg.slot_len))
         $fatal(1, "%s: second command accepted in cycle %0d", what, accepted);
       for (int i = 0; i < n_ports; i++) begin

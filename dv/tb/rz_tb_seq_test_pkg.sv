@@ -36,23 +36,6 @@ package rz_tb_seq_test_pkg;
     // -------------------------------------------------------------------------
     // Helpers
     // -------------------------------------------------------------------------
-    function void expect_full_masks(string what);
-      for (int i = 0; i < n_ports; i++) begin
-        if (!shared.last_in_mask[i] || !shared.last_out_mask[i])
-          $fatal(1, "%s: command leaves port %0d out of its masks", what, i);
-      end
-    endfunction
-
-    // Waits for the next accepted command, at most the given number of slots
-    task wait_command(longint accepted_before, int slots, string what);
-      longint limit;
-      limit = now() + longint'(slots) * longint'(shared.active_cfg.slot_len);
-      while (shared.commands_since_reset == accepted_before) begin
-        next_cycle();
-        if (now() > limit) $fatal(1, "%s: no command within %0d slots", what, slots);
-      end
-    endtask
-
     // COMMAND.RESEND completing the given number of cycles before a slot
     // boundary B marks every port at B, so its command is presented and, with
     // ready high, accepted at the boundary after B (sections 10.2 and 10.4).
@@ -313,9 +296,7 @@ package rz_tb_seq_test_pkg;
       longint accepted_before;
       slot_len = longint'(shared.active_cfg.slot_len);
       shared.force_ready_low = 1;
-      shared.ack_delay_min = first_delay;
-      shared.ack_delay_max = first_delay;
-      shared.ack_offset = first_offset;
+      set_ack_plan(first_delay, first_offset);
       accepted_before = shared.commands_since_reset;
       reg_write(REG_COMMAND, COMMAND_RESEND);
       limit = now() + 3 * slot_len;
@@ -338,9 +319,7 @@ package rz_tb_seq_test_pkg;
       if (shared.last_accept_cycle <= presented + slot_len ||
           shared.last_accept_cycle >= presented + 2 * slot_len)
         $fatal(1, "C1 accepted in cycle %0d, outside slot B + T", shared.last_accept_cycle);
-      shared.ack_delay_min = second_delay;
-      shared.ack_delay_max = second_delay;
-      shared.ack_offset = second_offset;
+      set_ack_plan(second_delay, second_offset);
       accepted_before = shared.commands_since_reset;
       wait_command(accepted_before, 2, "command C2");
       if (shared.last_accept_cycle != presented + 2 * slot_len)
@@ -435,7 +414,7 @@ package rz_tb_seq_test_pkg;
       program_config(cfg);
       wait_fabric_quiet();
       slot_len = longint'(shared.active_cfg.slot_len);
-      need = (int'(cfg.guard_len) - 1 > 1) ? int'(cfg.guard_len) - 1 : 1;
+      need = guard_boundaries(int'(cfg.guard_len));
 
       acks_before = shared.valid_acks;
       hold_two_commands(need, 2, 0, 2, presented);
@@ -481,9 +460,7 @@ package rz_tb_seq_test_pkg;
       wait_fabric_quiet();
       slot_len = longint'(shared.active_cfg.slot_len);
 
-      shared.ack_delay_min = 2;
-      shared.ack_delay_max = 2;
-      shared.ack_offset = int'(slot_len);
+      set_ack_plan(2, int'(slot_len));
       accepted_before = shared.commands_since_reset;
       acks_before = shared.valid_acks;
       reg_write(REG_COMMAND, COMMAND_RESEND);

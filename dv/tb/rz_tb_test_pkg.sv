@@ -358,7 +358,7 @@ package rz_tb_test_pkg;
     // In-time acknowledgments with a random delay
     task fabric_in_time(int spread);
       int release_at;
-      release_at = (int'(shared.active_cfg.guard_len) - 1 > 1) ? int'(shared.active_cfg.guard_len) - 1 : 1;
+      release_at = guard_boundaries(int'(shared.active_cfg.guard_len));
       shared.ack_delay_min = 0;
       shared.ack_delay_max = (spread < release_at - 1) ? spread : release_at - 1;
       shared.ack_offset = 2;
@@ -579,21 +579,42 @@ package rz_tb_test_pkg;
       end
     endfunction
 
+    // Waits for the next accepted command, at most the given number of slots
+    task wait_command(longint accepted_before, int slots, string what);
+      longint limit;
+      limit = now() + longint'(slots) * longint'(shared.active_cfg.slot_len);
+      while (shared.commands_since_reset == accepted_before) begin
+        next_cycle();
+        if (now() > limit) $fatal(1, "%s: no command within %0d slots", what, slots);
+      end
+    endtask
+
+    function void expect_full_masks(string what);
+      for (int i = 0; i < n_ports; i++) begin
+        if (!shared.last_in_mask[i] || !shared.last_out_mask[i])
+          $fatal(1, "%s: command leaves port %0d out of its masks", what, i);
+      end
+    endfunction
+
+    // Slot boundaries a port waits after its acceptance, max(1, L - 1)
+    function int guard_boundaries(int guard_len);
+      return (guard_len - 1 > 1) ? guard_len - 1 : 1;
+    endfunction
+
+    // Every acknowledgment after the given number of boundaries and cycles
+    function void set_ack_plan(int boundaries, int offset);
+      shared.ack_delay_min = boundaries;
+      shared.ack_delay_max = boundaries;
+      shared.ack_offset = offset;
+    endfunction
+
     // COMMAND.RESEND: the next command carries the full map with every mask set
     task resend();
       longint accepted_before;
-      longint limit;
       accepted_before = shared.commands_since_reset;
       reg_write(REG_COMMAND, COMMAND_RESEND);
-      limit = now() + 10 * longint'(shared.active_cfg.slot_len);
-      while (shared.commands_since_reset == accepted_before) begin
-        next_cycle();
-        if (now() > limit) $fatal(1, "no command after COMMAND.RESEND");
-      end
-      for (int i = 0; i < n_ports; i++) begin
-        if (!shared.last_in_mask[i] || !shared.last_out_mask[i])
-          $fatal(1, "resend command leaves port %0d out of its masks", i);
-      end
+      wait_command(accepted_before, 10, "COMMAND.RESEND");
+      expect_full_masks("resend");
       wait_fabric_quiet();
     endtask
 
