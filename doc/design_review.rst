@@ -419,3 +419,89 @@ Specification.
        not count the boundary of a cycle with a valid acknowledgment
        (sections 10.3 and 13).
      - Top test ack_timeout_same_cycle
+
+3 Line-Card VOQ Manager
+=======================
+
+The plan of the line-card VOQ manager was reviewed before any design work by
+one reviewer who had only the requirements, the plan, and the report and
+grant rules of the scheduler (Interface Specification, sections 4 and 6). The
+budgets were recomputed, for the report bound, the grant-to-descriptor
+latency, the port use of the link RAM and the free-list RAM, and the
+admission and class-selection paths, with no fault found. The findings are
+listed in the following table with the test that covers each. Section numbers
+refer to the Line-Card VOQ Manager Interface Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Output j holds one cell and the shadow count is 1. The grant of that
+       cell lowers the shadow to 0 on arrival but waits in the grant FIFO, so
+       the queue still counts the cell and an arrival of a cell that no
+       longer exists is reported. After the dequeue a discard is owed and
+       waits for its turn, and meanwhile the scheduler can grant the missing
+       cell, which comes back stale and wastes the input's slot. At light
+       load every grant causes one extra arrival and discard pair.
+     - High
+     - Grants taken in and not yet executed are counted per output, and
+       reports follow the queued cells less those grants, so a grant lowers
+       both sides of the difference in the cycle it arrives (section 7.2).
+     - lc top test report_pending_grant
+   * - L2
+     - Output j holds one cell and the shadow count is 1. A flush step
+       removes the cell in the serve cycle B + 1, while the scheduler serves
+       the same VOQ. The report unit still sees the shadow at 1 and sends a
+       discard of 1, accepted at once. The scheduler's count is already 0 and
+       the report never waited, so the scheduler raises an underflow error. A
+       registered report output fails the same way for a flush step at B.
+     - High
+     - A discard count includes every grant that the scheduler issued before
+       the report's tvalid rises, and no discard report rises in B + 2, the
+       cycle in which the grant of the B + 1 serve arrives (section 7.3).
+     - lc top test report_discard_timing
+   * - L3
+     - MIN 16 for all 8 classes, class 3 lossless with HEADROOM 64, and
+       SHARED_SIZE 6656, which fills the 8192 cells. Every group fills its
+       minimum region, and software then writes MIN 0 and SHARED_SIZE 7680,
+       both within the reservation check. The old minimum cells stay while
+       the groups are busy, so the free list runs empty with 7168 shared
+       cells in use and every group below its threshold. No pause_o rises and
+       every class-3 cell is dropped as a lossless drop. Cells held by the
+       datapath between dequeue and release drain the free list the same way
+       with no configuration change.
+     - High
+     - A cell enters the shared region only while the free cells exceed the
+       unused minimum and lossless headroom reservations, which are kept
+       exact. A lossless cell refused by this test goes to the headroom and
+       raises pause_o (sections 4.4 and 4.6).
+     - lc top test reservation_lowered
+   * - L4
+     - SHARED_SIZE 0, MIN 64 and HEADROOM 64 for lossless class 3. The
+       threshold is 0, so every empty lossless group counts as at its
+       threshold and pause_o rises with no cell in the buffer, and the clear
+       condition (shared count at least XON_DELTA below the threshold) never
+       holds. ALPHA 1/128 with lossy traffic keeping the free pool near 15
+       cells does the same.
+     - Medium
+     - pause_o rises only when the group's next cell would go to the
+       headroom, and clears when the headroom is empty and either the
+       minimum region has room or the shared count is XON_DELTA below the
+       threshold (section 4.6).
+     - lc top test pause_empty_pg
+   * - L5
+     - Queue q holds cells A, B and C when its flush is written, so its count
+       is 3. A grant takes A, and cell D arrives. The flush removes B, C and
+       D, discarding a cell that arrived after the command, a lossless one
+       with no drop counted.
+     - Medium
+     - Every dequeue by a grant from a queue being flushed also lowers that
+       queue's remaining count, one count per class queue when a whole
+       output is flushed (section 5.4).
+     - lc top test flush_race
