@@ -162,9 +162,9 @@ register write completing in cycle W is seen from cycle W + 1.
 ---------------------------
 
 s_enq_tready_o is high in every E cycle and low in every D cycle, with two
-exceptions. It is low while rst_ni is low, and it is low for CFG_SETTLE cycles
-(W + 1 to W + 8) after a class-table or SHARED_SIZE write that completes in
-cycle W and is applied (section 8.4). A request is accepted in the E cycle A
+exceptions. It is low while rst_ni is low, and it is low in the cycle W in
+which a class-table or SHARED_SIZE write completes and in the CFG_SETTLE cycles
+after it (W to W + 8, section 8.4). A request is accepted in the E cycle A
 in which s_enq_tvalid_i and s_enq_tready_o are both high. The request is
 handled in the cycles listed in the following table.
 
@@ -622,10 +622,13 @@ ALPHA code <= 10                                                      Defined AL
 WEIGHT >= 1                                                           Every class gets a turn
 ====================================================================  ==========================
 
-A refused write is a configuration error, counted in W + 1. Every applied
-write to SHARED_SIZE or the class table, whatever its strobes and even when it
-changes no value, holds s_enq_tready_o low in W + 1 to W + 8. Several such
-writes extend the window to eight cycles after the last. A write to CTRL does
+A refused write is a configuration error, counted in W + 1. Every write to
+SHARED_SIZE or the class table, applied or refused, whatever its strobes and
+even when it changes no value, holds s_enq_tready_o low in W to W + 8. The
+window starts in the access cycle W because it is decoded from the setup phase
+in W - 1, so no request is accepted in the cycle whose decision would see the
+new values first. Several such writes extend the window to eight cycles after
+the last. A write to CTRL does
 not hold s_enq_tready_o low.
 
 Counts are never changed by a configuration write. MINC, SHC and HRC can
@@ -747,7 +750,7 @@ says that the order is free.
      - The decision does not see the freed address.
    * - Configuration write completing in W and admission
      - Decisions up to W use the old values, from W + 1 the new. No request
-       is accepted in W + 1 to W + 8.
+       is accepted in W to W + 8.
    * - Configuration write completing in W and pause_o
      - pause_o shows the new values from W + 2.
    * - Grant and report acceptance on one output in one cycle
