@@ -1,0 +1,210 @@
+// =============================================================================
+// rz_lc_buffer_checker.sv : free list, release and ownership assertions
+// =============================================================================
+
+module rz_lc_buffer_checker
+  import rz_lc_pkg::*;
+#(
+    parameter  int CELLS          = 8192,
+    parameter  int PREFETCH_DEPTH = 2,
+    localparam int ADDR_W         = $clog2(CELLS),
+    localparam int CNT_W          = ADDR_W + 1,
+    localparam int RELEASE_W      = $clog2(RELEASE_FIFO_DEPTH),
+    localparam int PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enq_phase_i,
+
+    // Release channel
+    input logic              s_rel_tvalid_i,
+    input logic              s_rel_tready_o,
+    input logic [ADDR_W-1:0] s_rel_addr_i,
+
+    // Allocation and departures
+    input logic              take_i,
+    input logic [ADDR_W-1:0] alloc_addr_i,
+    input logic [ CNT_W-1:0] free_count_i,
+    input logic              depart_valid_i,
+    input logic [ADDR_W-1:0] depart_addr_i,
+    input logic              release_error_i,
+
+    // Internal state
+    input logic [       RELEASE_W:0] release_count_i,
+    input logic                      release_pop_i,
+    input logic [         CELLS-1:0] owned_i,
+    input logic                      bump_done_i,
+    input logic [PREFETCH_CNT_W-1:0] prefetch_count_i,
+    input logic [         CNT_W-1:0] ram_count_i,
+    input logic                      ram_req_i,
+    input logic                      ram_we_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Release FIFO model
+  // ---------------------------------------------------------------------------
+  logic [RELEASE_FIFO_DEPTH-1:0][ADDR_W-1:0] fifo_model;
+  logic [           RELEASE_W:0]             fifo_count;
+  logic                                      push;
+  logic                                      check;
+  logic [            ADDR_W-1:0]             checked_addr;
+
+  assign push         = s_rel_tvalid_i && s_rel_tready_o;
+  assign check        = !enq_phase_i && (fifo_count != '0);
+  assign checked_addr = fifo_model[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fifo_count <= '0;
+    end else begin
+      fifo_count <= fifo_count + (RELEASE_W + 1)'(push) - (RELEASE_W + 1)'(check);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < RELEASE_FIFO_DEPTH; i++) begin
+      if (check) begin
+        if (push && ((RELEASE_W + 1)'(i) == fifo_count - 1'b1)) begin
+          fifo_model[i] <= s_rel_addr_i;
+        end else if (i < RELEASE_FIFO_DEPTH - 1) begin
+          fifo_model[i] <= fifo_model[i+1];
+        end
+      end else if (push && ((RELEASE_W + 1)'(i) == fifo_count)) begin
+        fifo_model[i] <= s_rel_addr_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address state shadow
+  // ---------------------------------------------------------------------------
+  logic [CELLS-1:0] free_shadow;
+  logic [CELLS-1:0] owned_shadow;
+  logic [CNT_W-1:0] free_shadow_count;
+  logic             joins;
+
+  assign joins = check && owned_shadow[checked_addr];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      free_shadow       <= '1;
+      owned_shadow      <= '0;
+      free_shadow_count <= CNT_W'(CELLS);
+    end else begin
+      if (take_i) begin
+        free_shadow[alloc_addr_i] <= 1'b0;
+      end
+      if (joins) begin
+        free_shadow[checked_addr]  <= 1'b1;
+        owned_shadow[checked_addr] <= 1'b0;
+      end
+      if (depart_valid_i) begin
+        owned_shadow[depart_addr_i] <= 1'b1;
+      end
+      free_shadow_count <= free_shadow_count + CNT_W'(joins) - CNT_W'(take_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release handshake and FIFO
+  // ---------------------------------------------------------------------------
+  a_ready_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !s_rel_tready_o);
+
+  a_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_rel_tready_o == (fifo_count != (RELEASE_W + 1)'(RELEASE_FIFO_DEPTH)));
+
+  a_release_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_count_i == fifo_count);
+
+  a_release_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_count_i <= (RELEASE_W + 1)'(RELEASE_FIFO_DEPTH));
+
+  a_release_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_pop_i |-> release_count_i != '0);
+
+  a_check_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_pop_i == check);
+
+  a_release_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_error_i == (check && !owned_shadow[checked_addr]));
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  a_take_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> enq_phase_i);
+
+  a_depart_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) depart_valid_i |-> !enq_phase_i);
+
+  a_ram_write_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_req_i && ram_we_i |-> enq_phase_i);
+
+  a_ram_read_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_req_i && !ram_we_i |-> !enq_phase_i);
+
+  // ---------------------------------------------------------------------------
+  // Free count, ownership and prefetch
+  // ---------------------------------------------------------------------------
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_i == free_shadow_count);
+
+  a_take_with_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> free_count_i != '0);
+
+  a_alloc_addr_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_count_i != '0) |-> free_shadow[alloc_addr_i]);
+
+  a_prefetch_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_count_i != '0) && bump_done_i |-> prefetch_count_i != '0);
+
+  a_prefetch_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_count_i <= PREFETCH_CNT_W'(PREFETCH_DEPTH));
+
+  a_ram_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_count_i <= CNT_W'(CELLS));
+
+  a_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owned_i == owned_shadow);
+
+  a_free_not_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_shadow & owned_i) == '0);
+
+  a_depart_not_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      depart_valid_i |-> !free_shadow[depart_addr_i]);
+
+endmodule
+
+bind rz_lc_buffer rz_lc_buffer_checker #(
+    .CELLS         (CELLS),
+    .PREFETCH_DEPTH(PREFETCH_DEPTH)
+) u_buffer_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .enq_phase_i     (cfg.enq_phase),
+    .s_rel_tvalid_i  (s_rel_tvalid_i),
+    .s_rel_tready_o  (s_rel_tready_o),
+    .s_rel_addr_i    (s_rel_addr_i),
+    .take_i          (alloc.take),
+    .alloc_addr_i    (alloc.addr),
+    .free_count_i    (alloc.free_count),
+    .depart_valid_i  (depart.valid),
+    .depart_addr_i   (depart.addr),
+    .release_error_i (events.release_error),
+    .release_count_i (release_count),
+    .release_pop_i   (release_pop),
+    .owned_i         (owned),
+    .bump_done_i     (bump_done),
+    .prefetch_count_i(prefetch_count),
+    .ram_count_i     (ram_count),
+    .ram_req_i       (ram_req),
+    .ram_we_i        (join_pending)
+);
