@@ -1,0 +1,260 @@
+# =============================================================================
+# test_lc_model.py : unit tests of the line-card reference model
+# =============================================================================
+"""Short traces worked by hand from the line-card specification. Expected
+values are written out here, never taken from the model or the design."""
+
+import os
+import subprocess
+import sys
+
+import pytest
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import rz_lc_model as lm  # noqa: E402
+
+CASES = os.path.join(HERE, "..", "tests", "cases")
+CHECKER = os.path.join(HERE, "check_lc_trace.py")
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+
+def case_lines(name):
+    with open(os.path.join(CASES, name), encoding="utf-8") as handle:
+        return handle.read().splitlines()
+
+
+def run_lines(lines):
+    return lm.Model(lm.parse_lines(lines)).run()
+
+
+def replace(lines, old, new):
+    assert lines.count(old) == 1, old
+    return [new if line == old else line for line in lines]
+
+
+def insert(lines, new):
+    cycle = int(new.split()[1])
+    at = next(i for i, line in enumerate(lines)
+              if line.split()[0] not in ("#", "PARAM") and not line.startswith("#")
+              and int(line.split()[1]) > cycle)
+    return lines[:at] + [new] + lines[at:]
+
+
+def sort_body(lines):
+    return lines[:2] + sorted(lines[2:-1], key=lambda l: int(l.split()[1])) + lines[-1:]
+
+
+def check_file(tmp_path, lines):
+    path = tmp_path / "trace.log"
+    path.write_text("\n".join(lines) + "\n")
+    return subprocess.run([sys.executable, CHECKER, str(path)], capture_output=True, text=True)
+
+
+def small_model():
+    trace = lm.parse_lines(["PARAM 2 4 2 8", "RST 0 1", "END 0"])
+    return lm.Model(trace)
+
+
+# -----------------------------------------------------------------------------
+# Hand-written traces
+# -----------------------------------------------------------------------------
+
+
+def test_basic_enqueue_grant_release():
+    model = run_lines(case_lines("lc_basic.trace"))
+    assert model.passed(), model.mismatches
+    assert model.responses == [(6, 0, 0, 0), (8, 0, 0, 1), (30, 0, 0, 2)]
+    # first grant in D cycle 11 pops at 13, selects class 0 at 14, descriptor at 16
+    assert model.descriptors == [(16, 0, 1, 0, 0, 5, 0), (28, 1, 1, 1, 1, 5, 0)]
+    assert model.checked["REP"] == 4
+
+
+def test_flush_with_grant_and_late_cell():
+    model = run_lines(case_lines("lc_flush.trace"))
+    assert model.passed(), model.mismatches
+    # count 3 at W + 1: the grant takes A, the steps take B and C, D stays
+    assert model.descriptors == [(16, 0, 0, 0, 0, 1, 0), (18, 1, 0, 0, 0, 1, 1),
+                                 (20, 2, 0, 0, 0, 1, 1)]
+    assert [len(q) for q in model.queues] == [1, 0, 0, 0]
+    assert model.counters[lm.CNT_FLUSHED] == 2
+    assert model.counters[lm.CNT_CFG_ERRORS] == 1
+
+
+def test_lossless_regions_and_pause():
+    model = run_lines(case_lines("lc_pause.trace"))
+    assert model.passed(), model.mismatches
+    # minimum, shared, headroom, then HEADROOM_FULL
+    assert model.responses == [(18, 0, 0, 0), (20, 0, 0, 1), (22, 0, 0, 2),
+                               (24, 1, lm.REASON_HEADROOM_FULL, None)]
+    assert model.shared_size == 2
+    assert model.classes[1].lossless == 1 and model.classes[1].min == 1
+    assert model.pause == 0
+
+
+def test_append_to_emptied_queue_and_free_list_order():
+    model = run_lines(case_lines("lc_append.trace"))
+    assert model.passed(), model.mismatches
+    # the cell committed in P + 3 becomes the head of the queue emptied in P + 2
+    assert model.descriptors[:2] == [(12, 0, 0, 0, 0, 0, 0), (18, 1, 0, 0, 0, 0, 0)]
+    # bump order 3 to 7, then the released addresses 0 and 1 in release order
+    addresses = [r[3] for r in model.responses if r[0] >= 32 and not r[1]]
+    assert addresses == [3, 4, 5, 6, 7, 0, 1]
+    assert model.responses[-1] == (46, 1, lm.REASON_NO_BUFFER, None)
+    assert model.counters[lm.CNT_STALE_GRANTS] == 1
+    assert model.counters[lm.CNT_UNEXPECTED_GRANTS] == 1
+    assert model.counters[lm.CNT_RELEASE_ERRORS] == 1
+
+
+def test_checker_passes_every_case(tmp_path):
+    for name in ("lc_basic.trace", "lc_flush.trace", "lc_pause.trace", "lc_append.trace"):
+        result = check_file(tmp_path, case_lines(name))
+        assert result.returncode == 0, result.stdout
+        assert "check_lc_trace: PASS" in result.stdout
+        assert "pause_o comparisons skipped 0" in result.stdout
+
+
+# -----------------------------------------------------------------------------
+# Model functions
+# -----------------------------------------------------------------------------
+
+
+def test_threshold_shift():
+    assert lm.threshold(7, 100, 40) == 60
+    assert lm.threshold(10, 100, 40) == 480
+    assert lm.threshold(0, 100, 40) == 0
+    assert lm.threshold(6, 101, 0) == 50
+    assert lm.threshold(7, 10, 12) == 0
+
+
+def test_stamp_order_wraps():
+    assert lm.stamp_older(131071, 2)
+    assert not lm.stamp_older(2, 131071)
+    assert lm.oldest_stamp([5, 131070, 3]) == 131070
+
+
+def test_weighted_round_robin():
+    model = small_model()
+    model.classes[1].weight = 2
+    for c in (0, 1, 3):
+        model.queues[c].append((c, 0, 0))
+    # weight 2 keeps class 1 for two selections
+    assert [model.select_class(0) for _ in range(6)] == [0, 1, 1, 3, 0, 1]
+    assert (model.ptr[0], model.credit[0]) == (1, 1)
+
+
+def test_strict_wins_and_keeps_pointer():
+    model = small_model()
+    model.classes[2].strict = 1
+    model.classes[3].strict = 1
+    for c in (0, 2, 3):
+        model.queues[c].append((c, 0, 0))
+    assert model.select_class(0) == 3
+    assert (model.ptr[0], model.credit[0]) == (0, 0)
+    assert model.select_class(1) is None
+
+
+# -----------------------------------------------------------------------------
+# Negative traces: every comparison must be able to fail
+# -----------------------------------------------------------------------------
+
+BROKEN = [
+    ("lc_basic.trace", "RSP 8 0 0 1", "RSP 8 0 0 2"),
+    ("lc_basic.trace", "DEQ 16 0 1 0 0 5 0", "DEQ 16 0 1 0 0 6 0"),
+    ("lc_basic.trace", "DEQ 16 0 1 0 0 5 0", "DEQ 17 0 1 0 0 5 0"),
+    ("lc_basic.trace", "APBR 20 0x01c 0x7 0", "APBR 20 0x01c 0x6 0"),
+    ("lc_basic.trace", "APBR 21 0x200 0x2 0", "APBR 21 0x200 0x2 1"),
+    ("lc_basic.trace", "RVALID 9 0x20001", "RVALID 9 0x20002"),
+    ("lc_basic.trace", "REP 9 0x20001", "REP 9 0x20002"),
+    ("lc_basic.trace", "RVALID 17 0x40020005", "RVALID 17 0x40020006"),
+    ("lc_basic.trace", "RVALID 7 0x20001", "RVALID 7 0x40020001"),
+    ("lc_basic.trace", "ETREADY 12 1", "ETREADY 12 0"),
+    ("lc_flush.trace", "IRQ 16 1", "IRQ 15 1"),
+    ("lc_flush.trace", "IRQ 28 0", "IRQ 27 0"),
+    ("lc_flush.trace", "APBR 19 0x018 0x1 0", "APBR 19 0x018 0x0 0"),
+    ("lc_flush.trace", "DEQ 20 2 0 0 0 1 1", "DEQ 20 2 0 0 0 1 0"),
+    ("lc_pause.trace", "PAUSE 22 0x2", "PAUSE 23 0x2"),
+    ("lc_pause.trace", "PAUSE 33 0x0", "PAUSE 34 0x0"),
+    ("lc_pause.trace", "RSP 24 1 4 0", "RSP 24 1 3 0"),
+    ("lc_pause.trace", "APBW 46 0x01c 0x0 0xf 1", "APBW 46 0x01c 0x0 0xf 0"),
+    ("lc_pause.trace", "APBR 34 0x224 0x1 0", "APBR 34 0x224 0x0 0"),
+    ("lc_append.trace", "RSP 42 0 0 0", "RSP 42 0 0 1"),
+    ("lc_append.trace", "DEQ 18 1 0 0 0 0 0", "DEQ 18 0 0 0 0 0 0"),
+    ("lc_append.trace", "APBR 52 0x080 0xa 0", "APBR 52 0x080 0x8 0"),
+]
+
+
+@pytest.mark.parametrize("name,old,new", BROKEN)
+def test_wrong_output_fails(tmp_path, name, old, new):
+    lines = case_lines(name)
+    broken = replace(lines, old, new)
+    result = check_file(tmp_path, sort_body(broken))
+    assert result.returncode != 0, result.stdout
+    assert "FAIL" in result.stdout
+
+
+def test_l2_discard_in_b_plus_2_fails(tmp_path):
+    # the discard owed from cycle 20 may not rise in 20, because SLOT 18 is B
+    lines = case_lines("lc_flush.trace")
+    lines = replace(lines, "RVALID 21 0x20000001", "RVALID 20 0x20000001")
+    lines = replace(lines, "REP 21 0x20000001", "REP 20 0x20000001")
+    model = run_lines(sort_body(lines))
+    assert any("B + 2" in m.text for m in model.mismatches)
+
+
+def test_l1_arrival_of_granted_cell_fails():
+    # with the grant of cycle 11 waiting, U(1) = SH(1): an arrival would name a missing cell
+    lines = insert(case_lines("lc_basic.trace"), "RVALID 13 0x20001")
+    lines = insert(lines, "REP 13 0x20001")
+    model = run_lines(lines)
+    assert not model.passed()
+    assert any(m.kind == "REP" and m.cycle == 13 for m in model.mismatches)
+
+
+def test_report_bound_fails():
+    # the last arrival is owed from cycle 31; the bound at N_OUTPUTS 2 is 12 cycles
+    lines = [line for line in case_lines("lc_basic.trace") if line not in
+             ("RVALID 31 0x1", "REP 31 0x1", "END 33")] + ["END 50"]
+    model = run_lines(lines)
+    assert any("with no report" in m.text for m in model.mismatches)
+
+
+def test_resync_report_rules():
+    # output 0 holds one cell of stamp 6 after the basic trace
+    lines = case_lines("lc_basic.trace")[:-1]
+    lines += [f"ETREADY {t} {1 - t % 2}" for t in range(34, 47)]
+    lines += ["RESYNC 40 1", "RVALID 41 0x60000000", "REP 41 0x60000000", "RESYNC 42 0",
+              "RVALID 43 0x1", "REP 43 0x1", "RVALID 44 0x40000006", "REP 44 0x40000006",
+              "END 46"]
+    good = sort_body(lines)
+    model = run_lines(good)
+    assert model.passed(), model.mismatches
+    assert model.sh == [1, 0]
+
+    # a count report may not rise in the cycle after rep_resync_i was high
+    late = replace(good, "RVALID 43 0x1", "RVALID 42 0x1")
+    late = sort_body(replace(late, "REP 43 0x1", "REP 42 0x1"))
+    assert not run_lines(late).passed()
+
+    # the resync report rises in the first free cycle after it is owed
+    slow = replace(good, "RVALID 41 0x60000000", "RVALID 42 0x60000000")
+    slow = sort_body(replace(slow, "REP 41 0x60000000", "REP 42 0x60000000"))
+    assert not run_lines(slow).passed()
+
+
+@pytest.mark.parametrize("text", [
+    "",
+    "PARAM 2 2 2 8\nRST 0 0\n",
+    "PARAM 2 2 2 8\nRST 0 0\nBOGUS 3 1\nEND 4\n",
+    "PARAM 2 2 2 8\nRST 0 0\nRSP 3 0 0\nEND 4\n",
+])
+def test_bad_trace_fails(tmp_path, text):
+    path = tmp_path / "trace.log"
+    path.write_text(text)
+    result = subprocess.run([sys.executable, CHECKER, str(path)], capture_output=True, text=True)
+    assert result.returncode != 0
+    assert "FAIL" in result.stdout
