@@ -1,0 +1,1 @@
+dv/lc_unit/report/tb_rz_lc_report.sv
