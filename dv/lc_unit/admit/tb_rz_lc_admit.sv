@@ -125,7 +125,10 @@ module tb_rz_lc_admit
   logic        [  N_PGS-1:0] model_pause;
   logic        [  N_PGS-1:0] pause_last;
   logic                      adopt_pause;
+  logic                      exact_pause;
   int                        settle_left;
+  logic                      write_pending;
+  int                        write_cycle;
   int unsigned               next_addr;
 
   // Configuration as driven
@@ -298,7 +301,12 @@ module tb_rz_lc_admit
       if (adopt_pause) begin
         model_pause = pause;
       end else if (pause != model_pause) begin
-        error($sformatf("pause %h expected %h", pause, model_pause));
+        error($sformatf(
+              "pause %h expected %h, %0d cycles after a write",
+              pause,
+              model_pause,
+              cycle - write_cycle
+              ));
       end
       expected_rises = $countones(pause & ~pause_last);
       if (int'(event_bus.pause_rises) != expected_rises) error("pause_rises");
@@ -321,8 +329,9 @@ module tb_rz_lc_admit
         else if (xoff) model_pause[p] = 1'b1;
         else if (xon) model_pause[p] = 1'b0;
       end
-      // R trails a class-table change inside the settle window
-      adopt_pause = cfg_bus.settle;
+      // R trails a class-table change by a few cycles inside the settle
+      // window, so pause is compared there only with +EXACT_PAUSE
+      adopt_pause = cfg_bus.settle && !exact_pause;
 
       // Registers
       if (int'(pg_bus.shared_used) != shared_used) error("shared_used");
@@ -475,13 +484,18 @@ module tb_rz_lc_admit
       end
       if (held_cells > 0 && $urandom_range(99) < release_rate) release_now <= 1'b1;
     end
-    // Configuration, never in a cycle that accepted a request
+    // Configuration write: settle from the access cycle W, values from W + 1
     cfg_bus.changed <= 1'b0;
     if (settle_left > 0) settle_left--;
-    if (rst_n && !(tvalid && tready) && $urandom_range(999) < 6) begin
+    if (write_pending) begin
       random_config();
+      write_cycle = cycle;
       cfg_bus.changed <= 1'b1;
-      settle_left = CFG_SETTLE;
+      settle_left   = CFG_SETTLE;
+      write_pending = 1'b0;
+    end else if (rst_n && $urandom_range(999) < 6) begin
+      write_pending = 1'b1;
+      if (settle_left == 0) settle_left = 1;
     end
     cfg_bus.settle <= settle_left > 0;
     if (rst_n && (enable ? ($urandom_range(4999) == 0) : ($urandom_range(99) == 0))) begin
@@ -497,6 +511,7 @@ module tb_rz_lc_admit
     string  seed_name;
     longint hash;
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "admit_mix";
+    exact_pause = $test$plusargs("EXACT_PAUSE");
     hash = 64'hcbf2_9ce4_8422_2325;
     for (int k = 0; k < seed_name.len(); k++) begin
       hash = (hash ^ longint'(seed_name[k])) * 64'h0000_0100_0000_01b3;
@@ -509,6 +524,8 @@ module tb_rz_lc_admit
     checks = 0;
     pause_rise_seen = 0;
     settle_left = 0;
+    write_pending = 1'b0;
+    write_cycle = 0;
     next_addr = 0;
     for (int r = 0; r < 5; r++) reason_seen[r] = 0;
     request_rate = 80;
