@@ -1,0 +1,1 @@
+dv/lc_unit/queue/tb_rz_lc_queue.sv
