@@ -743,8 +743,9 @@ An error is timed from the cycle C in which its cause is seen at the ports,
 and each source has a fixed delay d, given in the following table. An APB read
 of ERR_STATUS whose access phase is in cycle C + d or later returns the bit
 set, and a read of the error's counter in cycle C + d or later returns the
-error counted. Reads in earlier cycles return neither. irq_o is high from
-cycle C + d + 1 when the bit is enabled in ERR_IRQ_EN by a write that
+error counted, unless a CLEAR_COUNTERS write has completed in cycle C or
+later (section 11.5). Reads in earlier cycles return neither. irq_o is high
+from cycle C + d + 1 when the bit is enabled in ERR_IRQ_EN by a write that
 completed before cycle C + d.
 
 ============================================  =================================================  ===
@@ -772,17 +773,19 @@ from cycle C + 2.
 -------------
 
 The counters are 32-bit, read-only, wrap at 2^32, and are cleared by reset
-and by COMMAND.CLEAR_COUNTERS. After a CLEAR_COUNTERS write, a counter counts
-no event of the cycle in which the write completes or of an earlier cycle,
-and every event of a later cycle. The cycle of an event that is seen at the
-ports is the cycle in which it is seen there: frame_start_o for FRAMES,
+and by COMMAND.CLEAR_COUNTERS. After a CLEAR_COUNTERS write that completes in
+cycle W, every counter counts no event whose cycle at the ports is W or
+earlier, and every event of a later cycle. The cycle of an event at the ports
+is the cycle in which it is seen there: frame_start_o for FRAMES,
 grant_valid_o for GRANTS, the handshake of a command for COMMANDS and the
-acknowledgment for ACKS. An error counter counts exactly the errors whose
-cycle C + d of section 11.4 comes after cycle W + 2, where W is the cycle in
-which the write completes. A report or acknowledgment error whose transfer is
-in cycle W is therefore counted. The other events are not seen at the ports
-in their own cycle, so their order against the clear is free. The counters
-are listed in the following table at their offsets.
+acknowledgment for ACKS. The cycle of an error is its cycle C of section 11.4,
+which is the transfer of the report or acknowledgment, or for an error with
+no transfer the frame boundary, slot boundary or write given there. An error
+whose transfer is in cycle W is therefore not counted, and one whose transfer
+is in cycle W + 1 is. The events of MATCHINGS, MATCHED_PAIRS, RELEASES and
+CAP_EXPIRIES are not seen at the ports in their own cycle, so their order
+against the clear is free. The counters are listed in the following table at
+their offsets.
 
 =======  ===============  ==========================================================
 Offset   Counter          Counts

@@ -288,12 +288,25 @@ module rz_regs
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  // FRAMES and GRANTS reach the event interface in the cycle they are seen at
-  // the ports, COMMANDS and ACKS one cycle later. The clear of COMMANDS and
-  // ACKS is therefore held one cycle longer, to drop the handshakes of the
-  // write cycle as well.
-  localparam logic [COUNTER_COUNT-1:0] LATE_AT_INTERFACE =
-      COUNTER_COUNT'((64'd1 << CNT_COMMANDS) | (64'd1 << CNT_ACKS));
+  // FRAMES, GRANTS and a CFG error at a frame boundary enter the event stage
+  // in the cycle they are seen at the ports. Commands,
+  // acknowledgments and every other error arrive one cycle later, so their
+  // counters take the clear again one cycle after the others, to drop the
+  // events of the write cycle as well. CFG_ERRORS needs no late clear because
+  // a shadow write cannot complete in the cycle of the COMMAND write.
+  localparam logic [COUNTER_COUNT-1:0] LATE_AT_INTERFACE = COUNTER_COUNT'(
+      (64'd1 << CNT_COMMANDS)
+    | (64'd1 << CNT_ACKS)
+    | (64'd1 << CNT_LATE_MATCHINGS)
+    | (64'd1 << CNT_STALE_GRANTS)
+    | (64'd1 << CNT_UNDERFLOWS)
+    | (64'd1 << CNT_OVERFLOWS)
+    | (64'd1 << CNT_BAD_REPORTS)
+    | (64'd1 << CNT_LATE_ACKS)
+    | (64'd1 << CNT_ACK_TIMEOUTS)
+    | (64'd1 << CNT_BAD_ACKS)
+    | (64'd1 << CNT_SKIPPED_ACKS)
+  );
 
   logic [COUNTER_COUNT-1:0][CNT_W-1:0] counter;
   logic [COUNTER_COUNT-1:0][CNT_W-1:0] increment;

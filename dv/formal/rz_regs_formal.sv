@@ -435,70 +435,87 @@ module rz_regs_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Reference port counters
+  // Reference counters
   // ---------------------------------------------------------------------------
-  // FRAMES, GRANTS, COMMANDS and ACKS count the events seen at the ports
-  // after the cycle of a CLEAR_COUNTERS write (section 11.5). The reference
-  // counts at once. FRAMES and GRANTS read it one cycle later through the
-  // unit's event stage, COMMANDS and ACKS two cycles later because the fabric
-  // controller's event register comes first. Every counter reads 0 from the
-  // second cycle after the write, when none of the events it may count has
-  // reached it yet.
+  // Every counter counts the events seen at the ports after the cycle of a
+  // CLEAR_COUNTERS write (section 11.5). The reference counts each event in
+  // the cycle it enters the unit. Frames, grants and a CFG error at a frame
+  // boundary enter in their port cycle (early). Commands and acknowledgments
+  // enter one cycle later through the harness's own register, and the other
+  // errors one cycle later as the sources deliver them, and so does a CFG
+  // error at a write, whose port cycle is the write (late). A late event in
+  // the cycle after the clearing write is therefore dropped. MATCHINGS,
+  // MATCHED_PAIRS, RELEASES and CAP_EXPIRIES have no port cycle and are taken
+  // as early. The unit's event stage puts every counter one cycle behind the
+  // reference.
   localparam logic [WORD_W-1:0] WORD_COMMAND = WORD_W'(REG_COMMAND >> 2);
-  localparam int PORT_COUNTERS = 4;
   localparam int CNT_W = 32;
-  localparam int PORT_FRAMES = 0;
-  localparam int PORT_GRANTS = 1;
-  localparam int PORT_COMMANDS = 2;
-  localparam int PORT_ACKS = 3;
+  localparam int EVENT_W = (TAG_W > PORT_W) ? TAG_W + 1 : PORT_W + 1;
 
-  logic [PORT_COUNTERS-1:0][ PORT_W:0] port_events;
-  logic [PORT_COUNTERS-1:0][ PORT_W:0] port_events_q;
-  logic [PORT_COUNTERS-1:0][ PORT_W:0] port_events_qq;
-  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_model_q;
-  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_model_prev_q;
-  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_model_prev2_q;
-  logic [PORT_COUNTERS-1:0][CNT_W-1:0] port_expected;
-  logic                                clear_write;
-  logic                                clear_write_q;
-  logic                                clear_write_qq;
+  function automatic logic [EVENT_W-1:0] ones(input logic [N_PORTS-1:0] bits);
+    logic [EVENT_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      sum += EVENT_W'(bits[i]);
+    end
+    return sum;
+  endfunction
+
+  logic [COUNTER_COUNT-1:0][EVENT_W-1:0] early_events;
+  logic [COUNTER_COUNT-1:0][EVENT_W-1:0] late_events;
+  logic [COUNTER_COUNT-1:0][  CNT_W-1:0] counter_model_q;
+  logic [COUNTER_COUNT-1:0][  CNT_W-1:0] counter_expected;
+  logic                                  clear_write;
+  logic                                  clear_write_q;
+  logic                                  clear_write_qq;
 
   assign clear_write = write_done && (word == WORD_COMMAND) && pstrb_i[0] &&
                        pwdata_i[COMMAND_CLEAR_COUNTERS_BIT];
 
   always_comb begin
-    port_events[PORT_FRAMES] = (PORT_W + 1)'(frame_i);
-    port_events[PORT_GRANTS] = '0;
-    for (int i = 0; i < N_PORTS; i++) begin
-      port_events[PORT_GRANTS] += (PORT_W + 1)'(serve_granted_i[i] && serve_done_i);
-    end
-    port_events[PORT_COMMANDS]   = (PORT_W + 1)'(command_accept_i && rst_ni);
-    port_events[PORT_ACKS]       = (PORT_W + 1)'(valid_ack_i && rst_ni);
+    early_events                    = '0;
+    early_events[CNT_FRAMES]        = EVENT_W'(frame_i);
+    early_events[CNT_GRANTS]        = ones(serve_granted_i & {N_PORTS{serve_done_i}});
+    early_events[CNT_MATCHINGS]     = EVENT_W'(matching_i);
+    early_events[CNT_MATCHED_PAIRS] = matching_i ? EVENT_W'(matched_pairs_i) : '0;
+    early_events[CNT_RELEASES]      = ones(release_lock_i);
+    early_events[CNT_CAP_EXPIRIES]  = ones(cap_expiry_i);
+    early_events[CNT_CFG_ERRORS]    = EVENT_W'(raise && frame_start_i);
 
-    port_expected[PORT_FRAMES]   = port_model_prev_q[PORT_FRAMES];
-    port_expected[PORT_GRANTS]   = port_model_prev_q[PORT_GRANTS];
-    port_expected[PORT_COMMANDS] = clear_write_qq ? '0 : port_model_prev2_q[PORT_COMMANDS];
-    port_expected[PORT_ACKS]     = clear_write_qq ? '0 : port_model_prev2_q[PORT_ACKS];
+    late_events                     = '0;
+    late_events[CNT_COMMANDS]       = EVENT_W'(command_q);
+    late_events[CNT_ACKS]           = EVENT_W'(ack_q);
+    late_events[CNT_LATE_MATCHINGS] = EVENT_W'(late_matching_i);
+    late_events[CNT_STALE_GRANTS]   = ones(stale_grant_i);
+    late_events[CNT_UNDERFLOWS]     = ones(underflow_i);
+    late_events[CNT_OVERFLOWS]      = ones(overflow_i);
+    late_events[CNT_BAD_REPORTS]    = ones(bad_report_i);
+    late_events[CNT_LATE_ACKS]      = EVENT_W'(late_ack_i);
+    late_events[CNT_ACK_TIMEOUTS]   = EVENT_W'(ack_timeout_i);
+    late_events[CNT_BAD_ACKS]       = EVENT_W'(bad_ack_i);
+    late_events[CNT_SKIPPED_ACKS]   = EVENT_W'(skipped_acks_i);
+    late_events[CNT_CFG_ERRORS]     = EVENT_W'(raise && !frame_start_i);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      clear_write_q      <= 1'b0;
-      clear_write_qq     <= 1'b0;
-      port_events_q      <= '0;
-      port_events_qq     <= '0;
-      port_model_q       <= '0;
-      port_model_prev_q  <= '0;
-      port_model_prev2_q <= '0;
+      clear_write_q    <= 1'b0;
+      clear_write_qq   <= 1'b0;
+      counter_model_q  <= '0;
+      counter_expected <= '0;
     end else begin
-      clear_write_q      <= clear_write;
-      clear_write_qq     <= clear_write_q;
-      port_events_q      <= port_events;
-      port_events_qq     <= port_events_q;
-      port_model_prev_q  <= port_model_q;
-      port_model_prev2_q <= port_model_prev_q;
-      for (int k = 0; k < PORT_COUNTERS; k++) begin
-        port_model_q[k] <= clear_write ? '0 : port_model_q[k] + CNT_W'(port_events[k]);
+      clear_write_q    <= clear_write;
+      clear_write_qq   <= clear_write_q;
+      counter_expected <= counter_model_q;
+      for (int k = 0; k < COUNTER_COUNT; k++) begin
+        if (clear_write) begin
+          counter_model_q[k] <= '0;
+        end else if (clear_write_q) begin
+          counter_model_q[k] <= counter_model_q[k] + CNT_W'(early_events[k]);
+        end else begin
+          counter_model_q[k] <= counter_model_q[k] + CNT_W'(early_events[k]) +
+                                CNT_W'(late_events[k]);
+        end
       end
     end
   end
@@ -663,40 +680,30 @@ module rz_regs_formal
 `endif
 
 `ifdef CHECK_COUNTERS
-  // Reference steps, as helpers
-  for (genvar k = 0; k < PORT_COUNTERS; k++) begin : g_model
-    always_comb begin
-      if (rst_ni && !first_q) begin
-        a_model_step :
-        assert (port_model_q[k] == (clear_write_q ? '0 :
-                                    port_model_prev_q[k] + CNT_W'(port_events_q[k])));
-        a_model_prev_step :
-        assert (port_model_prev_q[k] == (clear_write_qq ? '0 :
-                                         port_model_prev2_q[k] + CNT_W'(port_events_qq[k])));
-      end
-    end
-  end
-
-  // A counter counts no port event of the write cycle or before, and every
-  // later one (section 11.5)
+  // Induction helpers. The reference is 0 in the cycle after a clearing
+  // write, and the unit takes the clear one and two cycles after it. The
+  // write of that cycle is not a shadow write, so no CFG error of a write
+  // check can fall in it.
   always_comb begin
     if (rst_ni && !first_q) begin
       a_clear_stage :
       assert ({u_dut.clear_counters, u_dut.clear_late} == {clear_write_q, clear_write_qq});
-      a_frame_stage : assert (port_events_q[PORT_FRAMES] == (PORT_W + 1)'(u_dut.staged.frame));
-      a_grant_stage : assert (u_dut.staged.grants == port_events_q[PORT_GRANTS]);
-      a_command_stage :
-      assert (port_events_qq[PORT_COMMANDS] == (PORT_W + 1)'(u_dut.staged.command));
-      a_ack_stage : assert (port_events_qq[PORT_ACKS] == (PORT_W + 1)'(u_dut.staged.ack));
-      a_frames_count : assert (u_dut.counter[CNT_FRAMES] == port_expected[PORT_FRAMES]);
-      a_grants_count : assert (u_dut.counter[CNT_GRANTS] == port_expected[PORT_GRANTS]);
-      a_commands_count : assert (u_dut.counter[CNT_COMMANDS] == port_expected[PORT_COMMANDS]);
-      a_acks_count : assert (u_dut.counter[CNT_ACKS] == port_expected[PORT_ACKS]);
-      if (read_done && (word == WORD_COUNTERS + WORD_W'(CNT_FRAMES))) begin
-        a_frames_read : assert (prdata == port_expected[PORT_FRAMES]);
+      a_clear_not_checked : assert (!(clear_write_q && write_check_q));
+      if (clear_write_q) begin
+        a_model_cleared : assert (counter_model_q == '0);
       end
-      if (read_done && (word == WORD_COUNTERS + WORD_W'(CNT_ACKS))) begin
-        a_acks_read : assert (prdata == port_expected[PORT_ACKS]);
+    end
+  end
+
+  // A counter counts no event of the write cycle or before, and every later
+  // one (section 11.5)
+  for (genvar k = 0; k < COUNTER_COUNT; k++) begin : g_counter
+    always_comb begin
+      if (rst_ni && !first_q) begin
+        a_count : assert (u_dut.counter[k] == counter_expected[k]);
+        if (read_done && (word == WORD_COUNTERS + WORD_W'(k))) begin
+          a_read : assert (prdata == counter_expected[k]);
+        end
       end
     end
   end
@@ -718,6 +725,9 @@ module rz_regs_formal
       c_clear_frame_next : cover (clear_write_q && frame_i);
       c_clear_command_same : cover (clear_write && command_accept_i);
       c_clear_command_next : cover (clear_write_q && command_accept_i);
+      c_clear_error_same : cover (clear_write_q && underflow_i != '0);
+      c_clear_error_next : cover (clear_write_qq && underflow_i != '0);
+      c_clear_cfg_boundary : cover (clear_write && raise && frame_start_i);
       c_two_underflows : cover ((underflow_i & (underflow_i - 1'b1)) != '0);
       c_irq_raised : cover (irq);
       c_read_unmapped : cover (read_done && !readable);
