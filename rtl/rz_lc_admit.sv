@@ -511,13 +511,17 @@ module rz_lc_admit
   // Pause
   // ---------------------------------------------------------------------------
   // The rising bits are registered and counted after the register, to keep
-  // the population count off the pause path
+  // the population count off the pause path. pause_o holds through the
+  // settle window, because the reservation total catches up with a class
+  // change only a few cycles after it and no cell is admitted meanwhile.
   logic [N_PGS-1:0] rising_q;
   logic [   PG_W:0] rises;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pause_q  <= '0;
+      rising_q <= '0;
+    end else if (cfg.settle) begin
       rising_q <= '0;
     end else begin
       pause_q  <= pause_d;

@@ -18,7 +18,6 @@ interface rz_lc_cfg_if #(
   logic              [    CNT_W-1:0]            shared_size;
 
   // Class table, and the window after a write to it or to SHARED_SIZE
-  logic                                         changed;
   logic                                         settle;
   rz_lc_class_ctrl_t [N_CLASSES-1:0]            class_ctrl;
   logic              [N_CLASSES-1:0][CNT_W-1:0] min_cells;
@@ -28,7 +27,6 @@ interface rz_lc_cfg_if #(
   modport regs(
       output enq_phase,
       output enable,
-      output changed,
       output settle,
       output class_ctrl,
       output min_cells,
@@ -40,7 +38,6 @@ interface rz_lc_cfg_if #(
   modport unit(
       input enq_phase,
       input enable,
-      input changed,
       input settle,
       input class_ctrl,
       input min_cells,

@@ -42,7 +42,7 @@ module rz_lc_regs
 
   localparam int COUNTER_W = 32;
   localparam int EVENT_W = PG_W + 1;
-  localparam int SETTLE_W = $clog2(CFG_SETTLE + 1);
+  localparam int SETTLE_W = $clog2(CFG_SETTLE + 2);
   localparam int RES_W = CNT_W + $clog2(2 * N_SOURCES * N_CLASSES + 1) + 1;
   localparam int WORD_W = APB_ADDR_W - 2;
   localparam int CLASS_OFFSET_W = $clog2(CLASS_STRIDE);
@@ -352,22 +352,26 @@ module rz_lc_regs
   assign qstat.length_queue = queue_index;
 
   // ---------------------------------------------------------------------------
-  // Phase, change pulse and settle window
+  // Phase and settle window
   // ---------------------------------------------------------------------------
+  // The window is decoded from the setup phase, so that it already holds
+  // s_enq_tready_o low in the access cycle, whose request would be decided
+  // on the new values. Refused writes open it too.
   logic                enq_phase;
-  logic                changed;
+  logic                settle_setup;
   logic [SETTLE_W-1:0] settle_count;
+
+  assign settle_setup = psel_i && !penable_i && pwrite_i && rst_ni
+                     && (in_class || (addr == LC_REG_SHARED_SIZE));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       enq_phase    <= 1'b1;
-      changed      <= 1'b0;
       settle_count <= '0;
     end else begin
       enq_phase <= !enq_phase;
-      changed   <= cfg_apply;
-      if (cfg_apply) begin
-        settle_count <= SETTLE_W'(CFG_SETTLE);
+      if (settle_setup) begin
+        settle_count <= SETTLE_W'(CFG_SETTLE + 1);
       end else if (settle_count != '0) begin
         settle_count <= settle_count - 1'b1;
       end
@@ -375,7 +379,6 @@ module rz_lc_regs
   end
 
   assign cfg.enq_phase = enq_phase;
-  assign cfg.changed   = changed;
   assign cfg.settle    = settle_count != '0;
 
   // ---------------------------------------------------------------------------

@@ -2,7 +2,7 @@
 # elab_checks.ys : elaboration checks after read_slang
 # =============================================================================
 
-hierarchy -check -top rz_top
+hierarchy -check
 proc
 flatten
 opt_clean

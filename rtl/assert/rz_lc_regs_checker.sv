@@ -34,7 +34,6 @@ module rz_lc_regs_checker
     input logic              [N_CLASSES-1:0][CNT_W-1:0] min_cells_i,
     input logic              [N_CLASSES-1:0][CNT_W-1:0] headroom_i,
     input logic              [N_CLASSES-1:0][CNT_W-1:0] xon_delta_i,
-    input logic                                         changed_i,
     input logic                                         settle_i,
     input logic                                         enq_phase_i,
 
@@ -47,7 +46,7 @@ module rz_lc_regs_checker
 );
 
   localparam int SUM_W = CNT_W + $clog2(2 * N_SOURCES * N_CLASSES + 1) + 1;
-  localparam int SETTLE_W = $clog2(CFG_SETTLE + 1);
+  localparam int SETTLE_W = $clog2(CFG_SETTLE + 2);
 
   localparam logic [WORD_W-1:0] WORD_CTRL = WORD_W'(LC_REG_CTRL >> 2);
   localparam logic [WORD_W-1:0] WORD_COMMAND = WORD_W'(LC_REG_COMMAND >> 2);
@@ -189,7 +188,6 @@ module rz_lc_regs_checker
   config_t                candidate;
   config_t                actual;
   logic                   refused_q;
-  logic                   applied_q;
   logic                   flush_start_q;
   logic    [SETTLE_W-1:0] settle_q;
   logic                   irq_model_q;
@@ -222,7 +220,6 @@ module rz_lc_regs_checker
     if (!rst_ni) begin
       model         <= reset_config();
       refused_q     <= 1'b0;
-      applied_q     <= 1'b0;
       flush_start_q <= 1'b0;
       settle_q      <= '0;
       irq_model_q   <= 1'b0;
@@ -232,10 +229,9 @@ module rz_lc_regs_checker
         model <= candidate;
       end
       refused_q     <= refused;
-      applied_q     <= applied;
       flush_start_q <= flush_write && !flush_refused;
-      if (applied) begin
-        settle_q <= SETTLE_W'(CFG_SETTLE);
+      if (psel_i && !penable_i && pwrite_i && (is_class(word) || (word == WORD_SHARED_SIZE))) begin
+        settle_q <= SETTLE_W'(CFG_SETTLE + 1);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -282,14 +278,11 @@ module rz_lc_regs_checker
   a_flush_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_start_i == flush_start_q);
 
-  a_changed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) changed_i == applied_q);
-
   a_settle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settle_i == (settle_q != '0));
 
   a_settle_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) changed_i |-> settle_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_write |-> settle_i);
 
   a_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enq_phase_i == phase_q);
@@ -329,7 +322,6 @@ bind rz_lc_regs rz_lc_regs_checker #(
     .min_cells_i  (cfg.min_cells),
     .headroom_i   (cfg.headroom),
     .xon_delta_i  (cfg.xon_delta),
-    .changed_i    (cfg.changed),
     .settle_i     (cfg.settle),
     .enq_phase_i  (cfg.enq_phase),
     .flush_busy_i (flush.busy),

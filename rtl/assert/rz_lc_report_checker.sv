@@ -30,7 +30,6 @@ module rz_lc_report_checker
   // Sampled history
   // ---------------------------------------------------------------------------
   rz_lc_report_t                            report;
-  logic                                     past_valid_q;
   logic                                     slot_start_q;
   logic                                     slot_start_qq;
   logic                                     waiting_q;
@@ -42,7 +41,6 @@ module rz_lc_report_checker
   assign presented = m_rep_tvalid_o && !waiting_q;
 
   always_ff @(posedge clk_i) begin
-    past_valid_q  <= rst_ni;
     slot_start_q  <= rst_ni && slot_start_i;
     slot_start_qq <= rst_ni && slot_start_q;
     waiting_q     <= rst_ni && m_rep_tvalid_o && !m_rep_tready_i;
