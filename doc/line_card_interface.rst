@@ -74,7 +74,7 @@ Constant            Value          Meaning
 STAMP_W             17             Cell stamp width, as the scheduler's slot count
 GRANT_FIFO_DEPTH    4              Grants waiting for their dequeue
 RELEASE_FIFO_DEPTH  4              Releases waiting for their check
-CFG_SETTLE          8              Cycles of s_enq_tready_o low after a configuration change
+CFG_SETTLE          8              Settle cycles after a class-table or SHARED_SIZE write
 ENQ_RSP_LATENCY     2              Cycles from enqueue acceptance to response
 REPORT_BOUND        2N_OUTPUTS+8   Report bound in cycles (136, 40 and 12 cycles)
 ==================  =============  ============================================
@@ -162,9 +162,10 @@ register write completing in cycle W is seen from cycle W + 1.
 ---------------------------
 
 s_enq_tready_o is high in every E cycle and low in every D cycle, with two
-exceptions. It is low while rst_ni is low, and it is low in the cycle W in
-which a class-table or SHARED_SIZE write completes and in the CFG_SETTLE cycles
-after it (W to W + 8, section 8.4). A request is accepted in the E cycle A
+exceptions. It is low while rst_ni is low, and it is low in the settle window
+of every class-table or SHARED_SIZE write, applied or refused. The window
+holds the cycle W in which the write completes and the CFG_SETTLE cycles after
+it, W to W + 8 (section 8.4). A request is accepted in the E cycle A
 in which s_enq_tvalid_i and s_enq_tready_o are both high. The request is
 handled in the cycles listed in the following table.
 
@@ -208,8 +209,11 @@ R          Unused reservations: the sum over every PG of max(MIN(c) - MINC, 0),
 T(c)       Dynamic threshold of class c (section 4.3)
 =========  ====================================================================
 
-R is exact in every cycle, including the cycle after a change of MIN,
-HEADROOM or LOSSLESS.
+R is exact in every cycle outside the settle window of a class-table or
+SHARED_SIZE write (section 8.4). Inside the window it can lag a change of MIN,
+HEADROOM or LOSSLESS, and no admission decision or pause_o update depends on
+the lagging value, because no request is accepted in the window and pause_o is
+held through it (section 4.6).
 
 4.3 Dynamic threshold
 ---------------------
@@ -272,7 +276,12 @@ the two conditions are as follows.
 The conditions are evaluated in every cycle t on the state at the start of t,
 and the bit is registered. pause_o(pg) in cycle t + 1 is 1 when XOFF holds in
 t, 0 when XON holds and XOFF does not, and keeps its value of cycle t
-otherwise. XOFF wins when both hold, which happens when SHC = T(c) with
+otherwise. The exception is the settle window W to W + 8 of section 8.4. The
+pause register keeps its value in every cycle t in which the window is open,
+so pause_o(t + 1) = pause_o(t) for t in W to W + 8, and pause_o follows the
+rule again from W + 10, on the state at the start of W + 9. The reservation
+total R can lag a class change by a few cycles, and it catches up within the
+window, while no request is accepted as long as the window is open. XOFF wins when both hold, which happens when SHC = T(c) with
 XON_DELTA(c) = 0. The bit of a lossy priority group is 0 in cycle t + 1
 whenever its class is lossy at the start of t, so a class that becomes lossy
 clears its bits. pause_o is 0 in reset and in the first cycle after reset.
@@ -471,12 +480,22 @@ grant waiting in the FIFO never looks like an arrival.
 7.3 Count reports
 -----------------
 
-A count report for output j is owed while U(j) differs from SH(j). The kind
-and count of a report whose m_rep_tvalid_o rises in cycle t follow U(j) and
-SH(j) at the start of t. When U(j) > SH(j) it is an arrival of U(j) - SH(j),
-and when U(j) < SH(j) it is a discard of SH(j) - U(j). The count is clamped to
-65535 and is never 0. The report is frozen while its tvalid is high, and any
-difference left after its acceptance stays owed.
+A count report for output j is owed while U(j) differs from SH(j). The count
+of a report whose m_rep_tvalid_o rises in cycle t lies in the range given in
+the following table, with U and SH the values of U(j) and SH(j) at the start
+of t. The count is never 0 and never above 65535.
+
+=========  ====================================  ================
+Kind       Count                                 Needs
+=========  ====================================  ================
+Arrival    1 <= count <= U - SH                  U > SH
+Discard    max(SH - U, 1) <= count <= SH         SH > 0
+=========  ====================================  ================
+
+The range allows for a Q(j) that lags recent enqueue commits by a few cycles,
+which gives a smaller arrival or a discard while the output still holds cells.
+Any difference left after a report stays owed and is reported within the bound
+of section 7.5. The report is frozen while its tvalid is high.
 
 No discard report's m_rep_tvalid_o rises in a cycle B + 2, where B is a cycle
 with slot_start_i high. The scheduler grants the serve of B + 1 in B + 2, and
@@ -488,12 +507,12 @@ error. An arrival report can rise in B + 2.
 ----------------
 
 A head report for output j is owed after every dequeue or flush step that
-leaves the output nonempty. It is raised when the new head is installed in
-P + 3 and can rise from P + 4. Its VALUE is the oldest stamp among the head
-cells of the nonempty class queues of output j at the start of the cycle in
-which tvalid rises. Stamp a is older than stamp b when (b - a) modulo 2^17 is
-between 1 and 2^16 - 1. When the head stamps of one output do not lie within
-2^16 - 1 slots of each other, VALUE is one of them, and which one is free.
+leaves the output nonempty. The owed bit is marked at the dequeue commit in
+P + 2, so the report can rise from P + 3. Its VALUE is the oldest stamp among
+the head cells of the nonempty class queues of output j at the start of some
+cycle from t - 4 to t, where t is the cycle in which tvalid rises. Stamp a is older than stamp b when (b - a) modulo 2^17 is
+between 1 and 2^16 - 1. When the head stamps of one output in such a cycle do not lie within
+2^16 - 1 slots of each other, VALUE can be any of them.
 When output j is empty at the start of the cycle in which its head report
 would rise, the owed head report is cleared and none is sent. An enqueue to
 an empty output owes no head report, because the scheduler stamps the arrival
@@ -509,7 +528,8 @@ a head report, so an output that owes both sends its count at one visit and
 its head at a later one. The cycle in which a report rises after its output
 is picked is left to the implementation, within the bound below and the rules
 of sections 7.3, 7.4 and 7.6. A testbench checks each report against the
-state at the start of its rising cycle, not the order of outputs.
+states that those sections give for its rising cycle, not the order of
+outputs.
 
 While m_rep_tready_i is high and rep_resync_i is low, a difference between
 U(j) and SH(j) that exists at the start of cycle c is reported no later than
@@ -524,15 +544,16 @@ valid when rep_resync_i rises stays until it is accepted. A resync report
 (KIND 3, PORT 0, VALUE 0) is owed from the first cycle in which rep_resync_i
 is sampled high until the resync report is accepted. Its tvalid rises in the
 first cycle after the one in which it became owed in which no other report is
-valid. No count or head report rises while a resync report is owed, or in a
-cycle t in which rep_resync_i was high in t - 1.
+valid. No count or head report is loaded while a resync report is owed or
+valid, so none rises from the first cycle in which rep_resync_i is sampled
+high until the cycle after the resync report is accepted.
 
 After a resync report is accepted, every SH(j) is 0 and every nonempty output
 owes a head report, so the whole contents are reported again as arrivals
 followed by head reports. No further resync report is owed until
-rep_resync_i has been sampled low. A resync report accepted in cycle a is
-therefore followed by no report in a + 1 when the scheduler lowers
-rep_resync_o in a + 1 as its specification gives.
+rep_resync_i has been sampled low. A count or head report can rise in the
+cycle after the resync report is accepted, which is the cycle in which the
+scheduler lowers rep_resync_o.
 
 8 Registers
 ===========
@@ -628,13 +649,13 @@ even when it changes no value, holds s_enq_tready_o low in W to W + 8. The
 window starts in the access cycle W because it is decoded from the setup phase
 in W - 1, so no request is accepted in the cycle whose decision would see the
 new values first. Several such writes extend the window to eight cycles after
-the last. A write to CTRL does
-not hold s_enq_tready_o low.
+the last. pause_o is held through the window (section 4.6). A write to CTRL
+does not open the window.
 
 Counts are never changed by a configuration write. MINC, SHC and HRC can
 exceed their new limits after MIN, HEADROOM or SHARED_SIZE are lowered, and
-they fall with departures. R follows the new values from W + 1, so every
-reserved cell stays backed by a free address.
+they fall with departures. R follows the new values by the end of the
+settle window, so every reserved cell stays backed by a free address.
 
 8.5 Errors and interrupt
 ------------------------
@@ -748,11 +769,16 @@ says that the order is free.
      - The decision does not see the departure.
    * - Admission decision and release check in one D cycle
      - The decision does not see the freed address.
-   * - Configuration write completing in W and admission
+   * - Class-table or SHARED_SIZE write completing in W, applied or
+       refused, and admission
      - Decisions up to W use the old values, from W + 1 the new. No request
        is accepted in W to W + 8.
-   * - Configuration write completing in W and pause_o
-     - pause_o shows the new values from W + 2.
+   * - Class-table or SHARED_SIZE write completing in W and pause_o
+     - pause_o keeps its value of W through W + 9 and shows the state at the
+       start of W + 9 in W + 10.
+   * - CTRL write completing in W and admission
+     - Decisions up to W use the old ENABLE, from W + 1 the new. Requests are
+       accepted as usual.
    * - Grant and report acceptance on one output in one cycle
      - Grant applied first, then the report.
    * - Grant and resync report acceptance in one cycle
@@ -776,6 +802,11 @@ says that the order is free.
      - Refused, configuration error.
    * - Dequeue that empties output j and head report owed for j
      - The owed head report is cleared, none is sent.
+   * - Dequeue or flush step in P + 2 that leaves output j nonempty
+     - A head report is owed from P + 3, with the value of section 7.4.
+   * - Resync report owed or valid and a count or head report owed
+     - The count or head report waits until the cycle after the resync
+       report is accepted.
    * - Count change while a report for the same output is valid
      - The report stays frozen. The rest stays owed.
    * - Discard owed at the start of B + 2
