@@ -1,0 +1,1 @@
+dv/lc_unit/buffer/tb_rz_lc_buffer.sv
