@@ -49,7 +49,6 @@ def main():
     detail = ", ".join(f"{kind} {count}" for kind, count in sorted(model.checked.items()))
     verdict = "PASS" if model.passed() else "FAIL"
     print(f"check_lc_trace: {verdict} {args.trace}: {events} events checked ({detail}), "
-          f"pause_o comparisons skipped {model.pause_skipped}, "
           f"{model.mismatch_count} mismatches, end cycle {trace.end}")
     return 0 if model.passed() else 1
 

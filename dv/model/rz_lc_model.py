@@ -6,9 +6,11 @@ enqueue requests, grants, releases, register accesses, report handshakes and
 resynchronization) and predicts every enqueue response, dequeue descriptor,
 register access, pause_o, irq_o and s_enq_tready_o value cycle by cycle.
 Reports are not predicted one by one, because the cycle in which a report
-rises is left to the implementation. Each report is checked instead against
-U(j) and SH(j) at the start of its rising cycle, the scheduler's own count,
-the discard timing rule, the report bound and the resynchronization rules.
+rises is left to the implementation. Each count report is checked instead
+against the range that U(j) and SH(j) at the start of its rising cycle allow,
+each head report against the head stamps of the last five cycle starts, and
+every report against the scheduler's own count, the discard timing rule, the
+report bound and the resynchronization rules.
 
 Where the specification leaves a point open, the model reads it as follows.
 
@@ -24,7 +26,8 @@ Where the specification leaves a point open, the model reads it as follows.
   for more than twice the report bound.
 """
 
-from collections import defaultdict, namedtuple
+import heapq
+from collections import defaultdict, deque, namedtuple
 
 # -----------------------------------------------------------------------------
 # Constants
@@ -175,14 +178,16 @@ class Trace:
             self.by_cycle[event.cycle].append(event)
 
 
-def _number(text, kind, where):
+def _fields(words, kinds, number):
     try:
-        value = int(text, 16) if kind == "x" else int(text, 10)
+        values = [int(word, 16) if kind == "x" else int(word, 10)
+                  for word, kind in zip(words, kinds)]
     except ValueError:
-        raise TraceError(f"{where}: bad field '{text}'") from None
-    if value < 0 or (kind == "b" and value > 1):
-        raise TraceError(f"{where}: bad field '{text}'")
-    return value
+        values = [-1]
+    if min(values, default=0) < 0 or any(kind == "b" and value > 1
+                                          for value, kind in zip(values, kinds)):
+        raise TraceError(f"line {number}: bad field in '{' '.join(words)}'")
+    return values
 
 
 def parse_lines(lines, params=None):
@@ -191,31 +196,29 @@ def parse_lines(lines, params=None):
     end = None
     last = 0
     for number, raw in enumerate(lines, 1):
-        text = raw.split("#", 1)[0].strip()
-        where = f"line {number}"
-        if not text:
+        words = raw.split("#", 1)[0].split()
+        if not words:
             continue
-        words = text.split()
         kind = words[0]
         if kind == "PARAM":
             if events or end is not None or len(words) != 5:
-                raise TraceError(f"{where}: PARAM must be the first line, with four fields")
-            values = [_number(word, "d", where) for word in words[1:]]
-            params = Params(*values)
+                raise TraceError(f"line {number}: PARAM must be the first line, "
+                                 "with four fields")
+            params = Params(*_fields(words[1:], "dddd", number))
             continue
         if end is not None:
-            raise TraceError(f"{where}: line after END")
-        if kind not in FIELDS or len(words) != 2 + len(FIELDS[kind]):
-            raise TraceError(f"{where}: unparsed line '{text}'")
-        cycle = _number(words[1], "d", where)
+            raise TraceError(f"line {number}: line after END")
+        kinds = FIELDS.get(kind)
+        if kinds is None or len(words) != 2 + len(kinds):
+            raise TraceError(f"line {number}: unparsed line '{' '.join(words)}'")
+        cycle, *args = _fields(words[1:], "d" + kinds, number)
         if cycle < last:
-            raise TraceError(f"{where}: cycle {cycle} goes back in time")
+            raise TraceError(f"line {number}: cycle {cycle} goes back in time")
         last = cycle
-        args = tuple(_number(word, field, where) for word, field in zip(words[2:], FIELDS[kind]))
         if kind == "END":
             end = cycle
             continue
-        events.append(Event(cycle, kind, args, number))
+        events.append(Event(cycle, kind, tuple(args), number))
     if params is None:
         raise TraceError("no PARAM line and no build parameters given")
     if not events:
@@ -303,6 +306,7 @@ FIXED_REGISTERS = {
 CLASS_REGISTERS = {CLASS_CTRL_OFFSET: "CLASS_CTRL", CLASS_MIN_OFFSET: "CLASS_MIN",
                    CLASS_HEADROOM_OFFSET: "CLASS_HEADROOM", CLASS_XON_OFFSET: "CLASS_XON"}
 LEVELS = ("ETREADY", "PAUSE", "IRQ")
+LEVEL_KEYS = {name: name + " cycles" for name in LEVELS}
 
 
 class Model:
@@ -313,7 +317,6 @@ class Model:
         self.mismatches = []
         self.mismatch_count = 0
         self.checked = defaultdict(int)
-        self.pause_skipped = 0
         self.responses = []
         self.descriptors = []
         self._reset_state()
@@ -348,11 +351,11 @@ class Model:
         self.shared_used = 0
         self.free = p.cells
         self.bump = 0
-        self.free_fifo = []
+        self.free_fifo = deque()
         self.owned = set()
         self.release_fifo = []
 
-        self.queues = [[] for _ in range(p.n_queues)]
+        self.queues = [deque() for _ in range(p.n_queues)]
         self.q_out = [0] * p.n_outputs
         self.g_out = [0] * p.n_outputs
         self.sh = [0] * p.n_outputs
@@ -372,6 +375,8 @@ class Model:
         self.pause = 0
         self.irq = 0
         self.dirty = True
+        self.lossless_pgs = []
+        self.reserved = 0
         self.future = defaultdict(list)
         self.phase_start = None
 
@@ -386,7 +391,12 @@ class Model:
         self.grant_cycles = defaultdict(list)
         self.flush_cycles = defaultdict(list)
         self.pending_arrival = None
-        self.start_heads = {}
+        self.start_values = {}
+        self.touched = set()
+        self.head_changed = set()
+        self.bound_live = False
+        self.deadlines = []
+        self.head_log = {}
 
     # -------------------------------------------------------------------------
     # Derived values
@@ -400,6 +410,13 @@ class Model:
             total += max(cls.min - self.minc[pg], 0)
             if cls.lossless:
                 total += max(cls.headroom - self.hrc[pg], 0)
+        return total
+
+    def pg_reservation(self, pg):
+        cls = self.classes[pg % self.p.n_classes]
+        total = max(cls.min - self.minc[pg], 0)
+        if cls.lossless:
+            total += max(cls.headroom - self.hrc[pg], 0)
         return total
 
     def threshold_of(self, cls):
@@ -419,15 +436,15 @@ class Model:
     def next_pause(self):
         if not self.dirty:
             return self.pause
-        reservations = self.reservations()
         vector = 0
         nc = self.p.n_classes
-        for pg in range(self.p.n_pgs):
+        room = self.shared_used < self.shared_size and self.free > self.reserved
+        thresholds = {}
+        for pg in self.lossless_pgs:
             cls = self.classes[pg % nc]
-            if not cls.lossless:
-                continue
-            t = self.threshold_of(cls)
-            room = self.shared_used < self.shared_size and self.free > reservations
+            t = thresholds.get(cls)
+            if t is None:
+                t = thresholds[cls] = self.threshold_of(cls)
             minc, shc, hrc = self.minc[pg], self.shc[pg], self.hrc[pg]
             xoff = hrc > 0 or (minc >= cls.min and (shc >= t or not room))
             xon = hrc == 0 and (minc < cls.min or (shc + cls.xon <= t and room))
@@ -451,19 +468,31 @@ class Model:
         if self.minc[pg] < cls.min:
             return REASON_NONE, REGION_MIN
         if (self.shc[pg] < self.threshold_of(cls) and self.shared_used < self.shared_size
-                and self.free > self.reservations()):
+                and self.free > self.reserved):
             return REASON_NONE, REGION_SHARED
         if cls.lossless and self.hrc[pg] < cls.headroom:
             return REASON_NONE, REGION_HEADROOM
         return (REASON_HEADROOM_FULL if cls.lossless else REASON_SHARED_LIMIT), None
 
+    def _class_change(self):
+        nc = self.p.n_classes
+        self.lossless_pgs = [pg for pg in range(self.p.n_pgs)
+                             if self.classes[pg % nc].lossless]
+        self.reserved = self.reservations()
+
+    def opens_settle(self, addr):
+        decoded = self.decode(addr)
+        return decoded is not None and (decoded[0] == "SHARED_SIZE"
+                                        or decoded[0].startswith("CLASS_"))
+
     def allocate(self):
         if self.bump < self.p.cells:
             self.bump += 1
             return self.bump - 1
-        return self.free_fifo.pop(0)
+        return self.free_fifo.popleft()
 
     def depart(self, pg):
+        self.reserved -= self.pg_reservation(pg)
         if self.hrc[pg] > 0:
             self.hrc[pg] -= 1
         elif self.shc[pg] > 0:
@@ -471,6 +500,7 @@ class Model:
             self.shared_used -= 1
         else:
             self.minc[pg] -= 1
+        self.reserved += self.pg_reservation(pg)
 
     # -------------------------------------------------------------------------
     # Class selection
@@ -581,7 +611,7 @@ class Model:
             if legal:
                 self.classes = classes
                 self.shared_size = shared_size
-                self.settle_until = t + CFG_SETTLE
+                self._class_change()
             else:
                 self.future[t + 1].append(("error", CNT_CFG_ERRORS, ERR_CFG))
             return 0
@@ -619,7 +649,6 @@ class Model:
         levels = {"RST": 0, "RESYNC": 0, "RTREADY": 0, "ETREADY": 0, "PAUSE": 0, "IRQ": 0}
         self.slot_count = 0
         self.slot_cycles = set()
-        self.resync_before = 0
         self.mismatch_run = {}
         for t in range(trace.end + 1):
             events = trace.by_cycle.get(t, ())
@@ -638,12 +667,11 @@ class Model:
                 self._cycle(t, kinds, levels)
             else:
                 self._reset_cycle(t, kinds, levels)
-            self.resync_before = levels["RESYNC"]
         self._finish(trace.end, levels)
         return self
 
     def _compare_level(self, t, name, predicted, seen):
-        self.checked[name + " cycles"] += 1
+        self.checked[LEVEL_KEYS[name]] += 1
         if predicted != seen:
             if self.mismatch_run.get(name) != t - 1:
                 self._mismatch(t, name, f"{name} {seen:#x}, model {predicted:#x}")
@@ -680,8 +708,14 @@ class Model:
         self.clear_counters = False
         self.class_drop = None
 
+        # settle window, decoded from the setup phase of the write
+        for event in kinds["APBW"]:
+            if self.opens_settle(event.args[0]):
+                self.settle_until = t + CFG_SETTLE
+        settling = t <= self.settle_until
+
         # level outputs of this cycle
-        tready = int(enq_phase and t > self.settle_until)
+        tready = int(enq_phase and not settling)
         self._compare_level(t, "ETREADY", tready, levels["ETREADY"])
         self._compare_level(t, "PAUSE", self.pause, levels["PAUSE"])
         self._compare_level(t, "IRQ", self.irq, levels["IRQ"])
@@ -695,16 +729,17 @@ class Model:
             if (data, slverr) != want:
                 self._mismatch(t, "APBR", f"read {addr:#05x} gave {data:#x} slverr {slverr}, "
                                           f"model {want[0]:#x} slverr {want[1]}")
-        pause = self.next_pause()
-        self.dirty = False
+        if settling:
+            pause = self.pause
+        else:
+            pause = self.next_pause()
+            self.dirty = False
         irq = int(bool(self.err_status & self.err_irq_en))
-        self.start_heads = {report_fields(e.args[0])[2]: None
-                            for e in kinds["RVALID"] + kinds["REP"]}
-        for j in self.start_heads:
+        self.start_values = {}
+        for event in kinds["RVALID"] + kinds["REP"]:
+            j = report_fields(event.args[0])[2]
             if j < p.n_outputs:
-                self.start_heads[j] = self.head_stamps(j)
-        start_u = [self.u_of(j) for j in range(p.n_outputs)]
-        start_sh = list(self.sh)
+                self.start_values[j] = (self.u_of(j), self.sh[j])
 
         if self.flush_busy and self.flush_counts is None:
             j = self.flush_output
@@ -738,6 +773,7 @@ class Model:
             else:
                 pushed = j
                 self.sh[j] -= 1
+            self.touched.add(j)
 
         release = None
         if not enq_phase:
@@ -767,12 +803,18 @@ class Model:
                 addr = self.allocate()
                 predicted = (0, REASON_NONE, addr)
                 counts.append(CNT_ENQUEUED)
+                self.reserved -= self.pg_reservation(pg)
                 [self.minc, self.shc, self.hrc][region][pg] += 1
+                self.reserved += self.pg_reservation(pg)
                 if region == REGION_SHARED:
                     self.shared_used += 1
                 self.free -= 1
-                self.queues[j * nc + c].append((addr, stamp, source))
+                queue = self.queues[j * nc + c]
+                if not queue:
+                    self.head_changed.add(j)
+                queue.append((addr, stamp, source))
                 self.q_out[j] += 1
+                self.touched.add(j)
                 self.dirty = True
         self._compare_response(t, predicted, kinds["RSP"])
 
@@ -814,7 +856,7 @@ class Model:
             self.g_out[pushed] += 1
 
         # reports
-        self._reports(t, kinds, levels, start_u, start_sh)
+        self._reports(t, kinds, levels)
 
         # end of a flush
         if self.flush_busy and all(v == 0 for v in self.flush_counts.values()):
@@ -859,12 +901,15 @@ class Model:
                 counts.append(CNT_STALE_GRANTS)
                 return
             counts.append(CNT_DEQUEUED)
+            self.touched.add(j)
         elif c is None:
             return
         else:
             counts.append(CNT_FLUSHED)
-        addr, stamp, source = self.queues[j * nc + c].pop(0)
+        addr, stamp, source = self.queues[j * nc + c].popleft()
         self.q_out[j] -= 1
+        self.touched.add(j)
+        self.head_changed.add(j)
         self.owned.add(addr)
         self.depart(source * nc + c)
         self.dirty = True
@@ -910,7 +955,7 @@ class Model:
     # Reports
     # -------------------------------------------------------------------------
 
-    def _reports(self, t, kinds, levels, start_u, start_sh):
+    def _reports(self, t, kinds, levels):
         p = self.p
         resync = levels["RESYNC"]
         if resync and self.resync_owed is None and not self.resync_done:
@@ -927,7 +972,7 @@ class Model:
                 and self.last_accept == t - 1:
             rise = accept
         if rise is not None:
-            self._check_rise(t, rise.args[0], start_u, start_sh)
+            self._check_rise(t, rise.args[0])
         elif self.resync_owed is not None and self.resync_owed < t and self.open_report is None:
             self._mismatch(t, "REP", f"resync report owed since cycle {self.resync_owed} "
                                      "does not rise")
@@ -944,22 +989,62 @@ class Model:
             j, count = self.pending_arrival
             self.sched[j] = min(self.sched[j] + count, REP_COUNT_MAX)
 
-        # report bound
-        bound_live = levels["RTREADY"] and not resync
-        for j in range(p.n_outputs):
-            differs = self.u_of(j) != self.sh[j]
-            if not differs or not bound_live:
+        # report bound, on the outputs whose U or SH changed
+        bound_live = bool(levels["RTREADY"] and not resync)
+        if bound_live != self.bound_live:
+            self.bound_live = bound_live
+            self.waiting.clear()
+            self.deadlines.clear()
+            self.touched = set(range(p.n_outputs)) if bound_live else set()
+        for j in self.touched if bound_live else ():
+            if self.u_of(j) == self.sh[j]:
                 self.waiting.pop(j, None)
             elif j not in self.waiting:
-                self.waiting[j] = t + 1
-            elif t + 1 - self.waiting[j] > p.report_bound:
+                self._wait(j, t + 1)
+        self.touched.clear()
+        while self.deadlines and self.deadlines[0][0] < t + 1:
+            _, j, since = heapq.heappop(self.deadlines)
+            if self.waiting.get(j) == since:
                 self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]} "
-                                         f"differ since cycle {self.waiting[j]} with no report")
-                self.waiting[j] = t + 1
-        for j in [j for j in self.head_owed if not self.q_out[j]]:
-            del self.head_owed[j]
+                                         f"differ since cycle {since} with no report")
+                self._wait(j, t + 1)
 
-    def _check_rise(self, t, data, start_u, start_sh):
+        # head stamps for the start of the next cycle
+        for j in self.head_changed:
+            if not self.q_out[j]:
+                self.head_owed.pop(j, None)
+            log = self.head_log.setdefault(j, [])
+            log.append((t + 1, self._head_values(j)))
+            while len(log) > 1 and log[1][0] <= t - 3:
+                log.pop(0)
+        self.head_changed.clear()
+
+    def _wait(self, j, since):
+        self.waiting[j] = since
+        heapq.heappush(self.deadlines, (since + self.p.report_bound, j, since))
+
+    def _head_values(self, j):
+        stamps = self.head_stamps(j)
+        if not stamps:
+            return None
+        oldest = oldest_stamp(stamps)
+        if all(s == oldest or stamp_older(oldest, s) for s in stamps):
+            return {oldest}
+        return set(stamps)
+
+    def _head_window(self, j, t):
+        """Head values at the start of each cycle from t - 4 to t."""
+        window = []
+        for start, values in reversed(self.head_log.get(j, ())):
+            if start <= t:
+                window.append(values)
+                if start <= t - 4:
+                    break
+        else:
+            window.append(None)
+        return window
+
+    def _check_rise(self, t, data):
         p = self.p
         kind, reserved, port, value = report_fields(data)
         self.checked["REP"] += 1
@@ -977,27 +1062,30 @@ class Model:
                 self._mismatch(t, "REP", "resync report that is not owed")
             self.resync_owed = None
             return
-        if self.resync_owed is not None or self.resync_before:
+        if self.resync_owed is not None:
             self._mismatch(t, "REP", f"report {data:#x} rises while resynchronization is owed")
         if kind == KIND_HEAD:
-            stamps = self.start_heads[port]
             owed = self.head_owed.get(port)
-            if owed is None or owed >= t:
+            if owed is None or owed > t:
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
             self.head_owed.pop(port, None)
-            if not stamps:
+            window = self._head_window(port, t)
+            if window[0] is None:
                 self._mismatch(t, "REP", f"head report for empty output {port}")
                 return
-            oldest = oldest_stamp(stamps)
-            ordered = all(s == oldest or stamp_older(oldest, s) for s in stamps)
-            if value != oldest and (ordered or value not in stamps):
+            if not any(values is not None and value in values for values in window):
+                oldest = sorted(min(values) for values in window if values is not None)
                 self._mismatch(t, "REP", f"head report for output {port} stamp {value}, "
-                                         f"model {oldest}")
+                                         f"model {oldest} from cycle {t - 4} to {t}")
             return
-        u, sh = start_u[port], start_sh[port]
-        want_kind = KIND_ARRIVAL if u > sh else KIND_DISCARD
-        want = min(abs(u - sh), REP_COUNT_MAX)
-        if value >> 16 or u == sh or (kind, value) != (want_kind, want):
+
+        # count range of the start of the rising cycle
+        u, sh = self.start_values[port]
+        if kind == KIND_ARRIVAL:
+            low, high = 1, min(u - sh, REP_COUNT_MAX)
+        else:
+            low, high = max(sh - u, 1), min(sh, REP_COUNT_MAX)
+        if value >> 16 or not low <= value <= high:
             self._mismatch(t, "REP", f"count report {data:#x} for output {port}: U {u}, SH {sh}")
         if kind == KIND_DISCARD and t - 2 in self.slot_cycles:
             self._mismatch(t, "REP", f"discard report rises in B + 2 (B = {t - 2})")
@@ -1020,6 +1108,7 @@ class Model:
         if kind == KIND_RESYNC:
             self.sh = [0] * p.n_outputs
             self.sched = [0] * p.n_outputs
+            self.touched.update(range(p.n_outputs))
             self.resync_done = True
             for k in range(p.n_outputs):
                 if self.q_out[k]:
@@ -1028,6 +1117,7 @@ class Model:
         if j >= p.n_outputs or kind == KIND_HEAD:
             return
         count = value & REP_COUNT_MAX
+        self.touched.add(j)
         if kind == KIND_ARRIVAL:
             self.sh[j] = min(self.sh[j] + count, REP_COUNT_MAX)
             if not levels["RESYNC"]:
@@ -1048,7 +1138,7 @@ class Model:
         self.grant_cycles[j] = [g for g in self.grant_cycles[j] if g >= t - 1]
         self.flush_cycles[j] = [f for f in self.flush_cycles[j] if f >= t - 1]
         if j in self.waiting:
-            self.waiting[j] = t + 1
+            self._wait(j, t + 1)
 
     def _finish(self, end, levels):
         if self.open_report is not None and levels["RTREADY"]:

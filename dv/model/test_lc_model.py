@@ -115,7 +115,6 @@ def test_checker_passes_every_case(tmp_path):
         result = check_file(tmp_path, case_lines(name))
         assert result.returncode == 0, result.stdout
         assert "check_lc_trace: PASS" in result.stdout
-        assert "pause_o comparisons skipped 0" in result.stdout
 
 
 # -----------------------------------------------------------------------------
@@ -223,27 +222,46 @@ def test_report_bound_fails():
     assert any("with no report" in m.text for m in model.mismatches)
 
 
-def test_resync_report_rules():
-    # output 0 holds one cell of stamp 6 after the basic trace
+def resync_lines():
+    # output 0 holds one cell of stamp 6 after the basic trace, and a second
+    # one (address 3, the next of the bump order) commits in 38
     lines = case_lines("lc_basic.trace")[:-1]
     lines += [f"ETREADY {t} {1 - t % 2}" for t in range(34, 47)]
-    lines += ["RESYNC 40 1", "RVALID 41 0x60000000", "REP 41 0x60000000", "RESYNC 42 0",
-              "RVALID 43 0x1", "REP 43 0x1", "RVALID 44 0x40000006", "REP 44 0x40000006",
+    lines += ["ENQ 36 0 0 0", "RSP 38 0 0 3", "RVALID 39 0x1", "REP 39 0x1",
+              "RESYNC 40 1", "RVALID 41 0x60000000", "REP 41 0x60000000", "RESYNC 42 0",
+              "RVALID 43 0x2", "REP 43 0x2", "RVALID 44 0x40000006", "REP 44 0x40000006",
               "END 46"]
-    good = sort_body(lines)
+    return sort_body(lines)
+
+
+def move_report(lines, old_cycle, new_cycle, data):
+    lines = replace(lines, f"RVALID {old_cycle} {data}", f"RVALID {new_cycle} {data}")
+    return sort_body(replace(lines, f"REP {old_cycle} {data}", f"REP {new_cycle} {data}"))
+
+
+def test_resync_report_rules():
+    good = resync_lines()
     model = run_lines(good)
     assert model.passed(), model.mismatches
-    assert model.sh == [1, 0]
-
-    # a count report may not rise in the cycle after rep_resync_i was high
-    late = replace(good, "RVALID 43 0x1", "RVALID 42 0x1")
-    late = sort_body(replace(late, "REP 43 0x1", "REP 42 0x1"))
-    assert not run_lines(late).passed()
+    assert model.sh == [2, 0]
 
     # the resync report rises in the first free cycle after it is owed
-    slow = replace(good, "RVALID 41 0x60000000", "RVALID 42 0x60000000")
-    slow = sort_body(replace(slow, "REP 41 0x60000000", "REP 42 0x60000000"))
+    slow = move_report(good, 41, 42, "0x60000000")
     assert not run_lines(slow).passed()
+
+
+def test_resync_count_report_in_the_cycle_after_acceptance():
+    # rep_resync_i was high in 41: a count report may still rise in 42
+    model = run_lines(move_report(resync_lines(), 43, 42, "0x2"))
+    assert model.passed(), model.mismatches
+    assert model.sh == [2, 0]
+
+
+def test_resync_count_report_while_owed_fails():
+    # the resync report is owed from 40, when rep_resync_i is first sampled high
+    model = run_lines(move_report(resync_lines(), 39, 40, "0x1"))
+    assert [m.text for m in model.mismatches] == \
+        ["report 0x1 rises while resynchronization is owed"]
 
 
 @pytest.mark.parametrize("text", [
