@@ -49,6 +49,11 @@ def sort_body(lines):
     return lines[:2] + sorted(lines[2:-1], key=lambda l: int(l.split()[1])) + lines[-1:]
 
 
+def change_report(lines, cycle, data, new_cycle, new_data):
+    lines = replace(lines, f"RVALID {cycle} {data}", f"RVALID {new_cycle} {new_data}")
+    return sort_body(replace(lines, f"REP {cycle} {data}", f"REP {new_cycle} {new_data}"))
+
+
 def check_file(tmp_path, lines):
     path = tmp_path / "trace.log"
     path.write_text("\n".join(lines) + "\n")
@@ -110,8 +115,58 @@ def test_append_to_emptied_queue_and_free_list_order():
     assert model.counters[lm.CNT_RELEASE_ERRORS] == 1
 
 
+CASE_FILES = ("lc_basic.trace", "lc_flush.trace", "lc_pause.trace", "lc_append.trace",
+              "lc_reports.trace", "lc_reserve.trace", "lc_registers.trace",
+              "lc_pause_empty.trace")
+
+
+def test_reports_within_range_and_head_window():
+    model = run_lines(case_lines("lc_reports.trace"))
+    assert model.passed(), model.mismatches
+    # stamps 5, 9 and 12; the grant of 19 takes the stamp-5 cell at P + 2 = 23
+    assert model.descriptors == [(24, 0, 0, 0, 0, 5, 0), (34, 2, 0, 0, 1, 12, 1),
+                                 (36, 1, 0, 1, 1, 9, 1)]
+    assert model.sh == [0, 0]
+    assert model.counters[lm.CNT_FLUSHED] == 2
+
+
+def test_reserve_lowered_under_traffic():
+    model = run_lines(case_lines("lc_reserve.trace"))
+    assert model.passed(), model.mismatches
+    # FREE 2 = R 2 after the commit of 34: the lossless cell goes to the
+    # headroom, the lossy one is dropped, no lossless drop
+    assert model.responses[6:] == [(54, 0, 0, 6), (56, 1, lm.REASON_SHARED_LIMIT, None),
+                                   (58, 0, 0, 7)]
+    assert model.counters[lm.CNT_LOSSLESS_DROPS] == 0
+    assert (model.hrc[1], model.hrc[3], model.minc[1], model.minc[3]) == (0, 0, 1, 1)
+    assert model.pause == 0xA
+
+
+def test_grant_overflow_counter_clear_and_strobes():
+    model = run_lines(case_lines("lc_registers.trace"))
+    assert model.passed(), model.mismatches
+    assert model.classes[1].weight == 3 and model.classes[1].alpha == 7
+    # seven grants, the one of 37 finds four in the FIFO; WEIGHT 3 keeps class 1
+    # for three selections
+    assert [d[1] for d in model.descriptors] == [0, 2, 3, 6, 1, 4]
+    # cleared in 44: the enqueue commit of 44 is lost, the dequeue of 45 counts
+    assert model.counters[lm.CNT_ENQUEUED] == 0
+    assert model.counters[lm.CNT_DEQUEUED] == 1
+    assert model.counters[lm.CNT_GRANT_OVERFLOWS] == 0
+    assert model.err_status == 1 << lm.ERR_GRANT_OVERFLOW
+
+
+def test_empty_lossless_group_never_paused():
+    lines = case_lines("lc_pause_empty.trace")
+    model = run_lines(lines)
+    assert model.passed(), model.mismatches
+    pauses = [int(line.split()[2], 16) for line in lines if line.startswith("PAUSE")]
+    assert pauses == [0x2, 0x0]
+    assert model.counters[lm.CNT_PAUSE_ASSERTIONS] == 1
+
+
 def test_checker_passes_every_case(tmp_path):
-    for name in ("lc_basic.trace", "lc_flush.trace", "lc_pause.trace", "lc_append.trace"):
+    for name in CASE_FILES:
         result = check_file(tmp_path, case_lines(name))
         assert result.returncode == 0, result.stdout
         assert "check_lc_trace: PASS" in result.stdout
@@ -184,6 +239,20 @@ BROKEN = [
     ("lc_append.trace", "RSP 42 0 0 0", "RSP 42 0 0 1"),
     ("lc_append.trace", "DEQ 18 1 0 0 0 0 0", "DEQ 18 0 0 0 0 0 0"),
     ("lc_append.trace", "APBR 52 0x080 0xa 0", "APBR 52 0x080 0x8 0"),
+    # settle window of a refused write, pause_o held through a window
+    ("lc_pause.trace", "ETREADY 16 1", "ETREADY 14 1\nETREADY 15 0\nETREADY 16 1"),
+    ("lc_reserve.trace", "PAUSE 43 a", "PAUSE 36 a"),
+    ("lc_reserve.trace", "PAUSE 43 a", "PAUSE 44 a"),
+    ("lc_reserve.trace", "RSP 54 0 0 6", "RSP 54 1 4 0"),
+    # grant FIFO overflow, counter clear, strobes
+    ("lc_registers.trace", "APBR 38 0x21c 0x1 0", "APBR 38 0x21c 0x0 0"),
+    ("lc_registers.trace", "APBR 41 0x21c 0x1 0", "APBR 41 0x21c 0x0 0"),
+    ("lc_registers.trace", "APBR 48 0x200 0x0 0", "APBR 48 0x200 0x1 0"),
+    ("lc_registers.trace", "APBR 49 0x20c 0x1 0", "APBR 49 0x20c 0x0 0"),
+    ("lc_registers.trace", "APBR 5 0x110 0x370 0", "APBR 5 0x110 0x3ff 0"),
+    ("lc_registers.trace", "DEQ 40 3 0 1 1 0 0", "DEQ 40 1 0 0 1 0 0"),
+    # an empty lossless group with a free minimum
+    ("lc_pause_empty.trace", "PAUSE 24 2", "PAUSE 24 a"),
 ]
 
 
@@ -194,6 +263,42 @@ def test_wrong_output_fails(tmp_path, name, old, new):
     result = check_file(tmp_path, sort_body(broken))
     assert result.returncode != 0, result.stdout
     assert "FAIL" in result.stdout
+
+
+def test_settle_window_starts_in_the_access_cycle():
+    # the class-table write of 4, an E cycle, holds s_enq_tready_o low in 4
+    lines = insert(case_lines("lc_registers.trace"), "ETREADY 4 1")
+    model = run_lines(insert(lines, "ETREADY 5 0"))
+    assert [(m.cycle, m.kind) for m in model.mismatches] == [(4, "ETREADY")]
+
+
+@pytest.mark.parametrize("cycle,old,new,text", [
+    (11, "0x2", "0x0", "U 3, SH 0"),
+    (11, "0x2", "0x4", "U 3, SH 0"),
+    (15, "0x20000001", "0x20000004", "U 3, SH 3"),
+    (37, "0x20000002", "0x20000001", "U 0, SH 2"),
+    (27, "0x40000005", "0x4000000c", "stamp 12"),
+])
+def test_report_out_of_range_fails(cycle, old, new, text):
+    model = run_lines(change_report(case_lines("lc_reports.trace"), cycle, old, cycle, new))
+    assert any(m.cycle == cycle and text in m.text for m in model.mismatches), model.mismatches
+
+
+def test_head_report_from_p_plus_3():
+    # the dequeue commits in 23 and leaves stamps 9 and 12 queued
+    model = run_lines(change_report(case_lines("lc_reports.trace"), 27, "0x40000005",
+                                    24, "0x40000009"))
+    assert model.passed(), model.mismatches
+
+
+@pytest.mark.parametrize("cycle,value,text", [
+    (23, "0x40000005", "not owed"),
+    (28, "0x40000005", "stamp 5"),
+])
+def test_head_report_outside_its_window_fails(cycle, value, text):
+    model = run_lines(change_report(case_lines("lc_reports.trace"), 27, "0x40000005",
+                                    cycle, value))
+    assert any(m.kind == "REP" and text in m.text for m in model.mismatches), model.mismatches
 
 
 def test_l2_discard_in_b_plus_2_fails(tmp_path):
@@ -234,11 +339,6 @@ def resync_lines():
     return sort_body(lines)
 
 
-def move_report(lines, old_cycle, new_cycle, data):
-    lines = replace(lines, f"RVALID {old_cycle} {data}", f"RVALID {new_cycle} {data}")
-    return sort_body(replace(lines, f"REP {old_cycle} {data}", f"REP {new_cycle} {data}"))
-
-
 def test_resync_report_rules():
     good = resync_lines()
     model = run_lines(good)
@@ -246,20 +346,20 @@ def test_resync_report_rules():
     assert model.sh == [2, 0]
 
     # the resync report rises in the first free cycle after it is owed
-    slow = move_report(good, 41, 42, "0x60000000")
+    slow = change_report(good, 41, "0x60000000", 42, "0x60000000")
     assert not run_lines(slow).passed()
 
 
 def test_resync_count_report_in_the_cycle_after_acceptance():
     # rep_resync_i was high in 41: a count report may still rise in 42
-    model = run_lines(move_report(resync_lines(), 43, 42, "0x2"))
+    model = run_lines(change_report(resync_lines(), 43, "0x2", 42, "0x2"))
     assert model.passed(), model.mismatches
     assert model.sh == [2, 0]
 
 
 def test_resync_count_report_while_owed_fails():
     # the resync report is owed from 40, when rep_resync_i is first sampled high
-    model = run_lines(move_report(resync_lines(), 39, 40, "0x1"))
+    model = run_lines(change_report(resync_lines(), 39, "0x1", 40, "0x1"))
     assert [m.text for m in model.mismatches] == \
         ["report 0x1 rises while resynchronization is owed"]
 
