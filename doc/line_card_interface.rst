@@ -276,15 +276,17 @@ the two conditions are as follows.
 The conditions are evaluated in every cycle t on the state at the start of t,
 and the bit is registered. pause_o(pg) in cycle t + 1 is 1 when XOFF holds in
 t, 0 when XON holds and XOFF does not, and keeps its value of cycle t
-otherwise. The exception is the settle window W to W + 8 of section 8.4. The
-pause register keeps its value in every cycle t in which the window is open,
-so pause_o(t + 1) = pause_o(t) for t in W to W + 8, and pause_o follows the
-rule again from W + 10, on the state at the start of W + 9. The reservation
-total R can lag a class change by a few cycles, and it catches up within the
-window, while no request is accepted as long as the window is open. XOFF wins when both hold, which happens when SHC = T(c) with
+otherwise. XOFF wins when both hold, which happens when SHC = T(c) with
 XON_DELTA(c) = 0. The bit of a lossy priority group is 0 in cycle t + 1
 whenever its class is lossy at the start of t, so a class that becomes lossy
 clears its bits. pause_o is 0 in reset and in the first cycle after reset.
+
+The pause register keeps its value in every cycle t in which the settle window
+W to W + 8 of a class-table or SHARED_SIZE write is open (section 8.4), so
+pause_o(t + 1) = pause_o(t) for t in W to W + 8. pause_o follows the rule
+again from W + 10, on the state at the start of W + 9. The hold is needed
+because R can lag a class change by a few cycles and catches up within the
+window, in which no request is accepted.
 
 Every bit of pause_o that rises counts once in PAUSE_ASSERTIONS, in the cycle
 in which pause_o shows it, so several bits rising in one cycle count as
@@ -508,15 +510,15 @@ error. An arrival report can rise in B + 2.
 
 A head report for output j is owed after every dequeue or flush step that
 leaves the output nonempty. The owed bit is marked at the dequeue commit in
-P + 2, so the report can rise from P + 3. Its VALUE is the oldest stamp among
-the head cells of the nonempty class queues of output j at the start of some
-cycle from t - 4 to t, where t is the cycle in which tvalid rises. Stamp a is older than stamp b when (b - a) modulo 2^17 is
-between 1 and 2^16 - 1. When the head stamps of one output in such a cycle do not lie within
-2^16 - 1 slots of each other, VALUE can be any of them.
-When output j is empty at the start of the cycle in which its head report
-would rise, the owed head report is cleared and none is sent. An enqueue to
-an empty output owes no head report, because the scheduler stamps the arrival
-itself.
+P + 2, so the report can rise from P + 3. Its VALUE is the oldest stamp
+among the head cells of the nonempty class queues of output j at the start of
+some cycle from t - 4 to t, where t is the cycle in which tvalid rises. Stamp a is older
+than stamp b when (b - a) modulo 2^17 is between 1 and 2^16 - 1. When the head
+stamps of one output in such a cycle do not lie within 2^16 - 1 slots of each
+other, VALUE can be any of them. When output j is empty at the start of the
+cycle in which its head report would rise, the owed head report is cleared and
+none is sent. An enqueue to an empty output owes no head report, because the
+scheduler stamps the arrival itself.
 
 7.5 Report selection and bound
 ------------------------------
