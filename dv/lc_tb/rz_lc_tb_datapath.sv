@@ -150,6 +150,7 @@ module rz_lc_tb_datapath
   function automatic void take_response(longint cycle);
     request_t request;
     cell_t    fresh;
+    int       group;
     int       q;
     int       addr;
     if (expected.size() == 0) begin
@@ -177,7 +178,8 @@ module rz_lc_tb_datapath
     fresh.source = request.source;
     fresh.stamp = request.stamp;
     fresh.admitted = cycle;
-    shared.pg_cells[request.source*N_CLASSES+request.class_index]++;
+    group = request.source * N_CLASSES + request.class_index;
+    shared.pg_cells[group] = shared.pg_cells[group] + 1;
     q = request.output_index * N_CLASSES + request.class_index;
     queues[q].push_back(fresh);
     shared.admitted++;
@@ -195,6 +197,7 @@ module rz_lc_tb_datapath
     int       q;
     int       addr;
     int       slot;
+    int       group;
     longint   grant_cycle;
     q = int'(deq_output_i) * N_CLASSES + int'(deq_class_i);
     addr = int'(deq_addr_i);
@@ -216,7 +219,8 @@ module rz_lc_tb_datapath
                   ));
     if (deq_discard_i && head.admitted > shared.flush_write_cycle)
       shared.fail($sformatf("address %0d admitted after the flush command was discarded", addr));
-    shared.pg_cells[head.source*N_CLASSES+int'(deq_class_i)]--;
+    group = head.source * N_CLASSES + int'(deq_class_i);
+    shared.pg_cells[group] = shared.pg_cells[group] - 1;
     cell_state[head.addr] = CELL_HELD;
     owned[head.addr] = 1;
     shared.queued--;
@@ -363,10 +367,10 @@ module rz_lc_tb_datapath
       s_enq_tvalid_o <= 1'b0;
       s_rel_tvalid_o <= 1'b0;
 
-      // Transfers for the first cycle after reset, which the test releases
-      // at this edge
+      // Transfers for the first cycle after reset. They are offered from
+      // the edge at which the test asks for them, so the last reset cycles
+      // see them too, and are not taken there.
       if (shared.first_cycle_traffic) begin
-        shared.first_cycle_traffic = 0;
         s_enq_tvalid_o <= 1'b1;
         s_enq_output_o <= OUTPUT_W'(N_OUTPUTS - 1);
         s_enq_class_o  <= CLASS_W'(N_CLASSES - 1);
@@ -378,6 +382,7 @@ module rz_lc_tb_datapath
       if (!in_run) begin
         in_run = 1;
         shared.run_start = cycle;
+        shared.first_cycle_traffic = 0;
       end
 
       // Pause view of the sources

@@ -152,6 +152,14 @@ module rz_lc_tb_scheduler
     endcase
   endfunction
 
+  // A grant is issued at its serve, a cycle before it shows on the port, and
+  // counts toward the margin of a report that waits in that cycle.
+  function automatic void note_waiting(int port, bit taken);
+    rz_lc_report_t report;
+    report = rep_tdata_i;
+    if (rep_tvalid_i === 1'b1 && !taken && int'(report.port) == port) waited[port]++;
+  endfunction
+
   function automatic int pick_output();
     int j;
     int high;
@@ -197,17 +205,13 @@ module rz_lc_tb_scheduler
       taken  = rep_tvalid_i === 1'b1 && rep_tready_o;
       serve  = shared.grant_on && cycle == last_boundary + 1;
 
-      // Waiting grants of the report in flight
-      if (rep_tvalid_i === 1'b1 && !rep_tready_o && grant_valid_o && int'(report.port) < N_OUTPUTS &&
-          grant_port_o == OUTPUT_W'(report.port))
-        waited[grant_port_o]++;
-
       // Discard, then serve, then arrival
       if (taken) apply_report(rep_tdata_i, 0, 1);
       grant_valid_o <= 1'b0;
       if (shared.manual_grants.size() > 0) begin
         port = shared.manual_grants.pop_front();
         if (occupancy[port] > 0) occupancy[port]--;
+        note_waiting(port, taken);
         grant_valid_o <= 1'b1;
         grant_port_o  <= OUTPUT_W'(port);
         shared.manual_issued++;
@@ -216,6 +220,7 @@ module rz_lc_tb_scheduler
         port = pick_output();
         if (port >= 0) begin
           occupancy[port]--;
+          note_waiting(port, taken);
           grant_valid_o <= 1'b1;
           grant_port_o  <= OUTPUT_W'(port);
           shared.grants++;

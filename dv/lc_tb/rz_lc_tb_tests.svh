@@ -67,8 +67,10 @@ task automatic expect_irq(bit value, int cycles);
 endtask
 
 // Every queue of the output flushed with the write must hold only cells
-// admitted after it
+// admitted after it. The last descriptor leaves in the cycle in which
+// FLUSH_BUSY first reads 0, so the check waits for it.
 task automatic check_flush_left(int output_index, int class_index, bit all);
+  wait_cycles(4);
   for (int c = 0; c < N_CLASSES; c++) begin
     if (!all && c != class_index) continue;
     if (u_path.queues[queue_of(

@@ -69,15 +69,16 @@ module rz_lc_tb_trace
 
   timeunit 1ns; timeprecision 100ps;
 
-  int               fd = 0;
-  logic             rst_last;
-  logic             rtready_last;
-  logic             resync_last;
-  logic             irq_last;
-  logic             etready_last;
-  logic [N_PGS-1:0] pause_last;
-  logic             tvalid_last;
-  logic             taken_last;
+  int                 fd = 0;
+  logic               rst_last;
+  logic               rtready_last;
+  logic               resync_last;
+  logic               irq_last;
+  logic               etready_last;
+  logic   [N_PGS-1:0] pause_last;
+  logic               tvalid_last;
+  logic               taken_last;
+  longint             traced = 0;
 
   function automatic void open_trace(string path);
     fd = $fopen(path, "w");
@@ -95,7 +96,8 @@ module rz_lc_tb_trace
 
   function automatic void close_trace();
     if (fd == 0) return;
-    $fdisplay(fd, "END %0d", now() - 1);
+    // The last cycle whose edge this module has written
+    $fdisplay(fd, "END %0d", traced);
     $fclose(fd);
     fd = 0;
   endfunction
@@ -157,6 +159,11 @@ module rz_lc_tb_trace
           else $fdisplay(fd, "APBR %0d %03h %08h %0d", cycle, paddr_i, prdata_i, pslverr_i);
         end
       end
+      traced = cycle;
+
+      // Flushed every cycle so that a run stopped by an assertion leaves a
+      // trace up to the failing cycle
+      $fflush(fd);
       rst_last = rst_ni;
       rtready_last = rep_tready_i;
       resync_last = rep_resync_i;
