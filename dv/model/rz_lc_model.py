@@ -386,6 +386,9 @@ class Model:
         self.last_accept = None
         self.waiting = {}
         self.head_owed = {}
+        # owed head reports that the block may clear, because the output was
+        # empty since they were owed
+        self.head_optional = set()
         self.resync_owed = None
         self.resync_done = False
         self.grant_cycles = defaultdict(list)
@@ -918,8 +921,10 @@ class Model:
         self.deq_out[t + 1] = (addr, j, c, source, stamp, int(kind == "flush"))
         if kind == "flush":
             self.flush_cycles[j].append(t)
-        if self.q_out[j]:
-            self.head_owed.setdefault(j, t + 1)
+        if j in self.head_optional:
+            self.head_optional.discard(j)
+            self.head_owed[j] = t + 1
+        self.head_owed.setdefault(j, t + 1)
 
     def _compare_response(self, t, predicted, seen):
         if predicted is not None:
@@ -1011,8 +1016,8 @@ class Model:
 
         # head stamps for the start of the next cycle
         for j in self.head_changed:
-            if not self.q_out[j]:
-                self.head_owed.pop(j, None)
+            if not self.q_out[j] and j in self.head_owed:
+                self.head_optional.add(j)
             log = self.head_log.setdefault(j, [])
             log.append((t + 1, self._head_values(j)))
             while len(log) > 1 and log[1][0] <= t - 3:
@@ -1069,9 +1074,11 @@ class Model:
             if owed is None or owed > t:
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
             self.head_owed.pop(port, None)
+            self.head_optional.discard(port)
             window = self._head_window(port, t)
-            if window[0] is None:
-                self._mismatch(t, "REP", f"head report for empty output {port}")
+            if all(values is None for values in window):
+                self._mismatch(t, "REP", f"head report for output {port}, empty from "
+                                         f"cycle {t - 4} to {t}")
                 return
             if not any(values is not None and value in values for values in window):
                 oldest = sorted(min(values) for values in window if values is not None)
@@ -1147,6 +1154,7 @@ class Model:
             self._mismatch(cycle, "DEQ", f"descriptor {self.deq_out[cycle]} after END")
         quiet = levels["RTREADY"] and not levels["RESYNC"]
         for j, owed in sorted(self.head_owed.items()):
-            if quiet and self.u_of(j) == self.sh[j] and end - owed > 2 * self.p.report_bound:
+            if quiet and j not in self.head_optional and self.u_of(j) == self.sh[j] \
+                    and end - owed > 2 * self.p.report_bound:
                 self._mismatch(end, "REP", f"head report for output {j} owed since {owed} "
                                            "never sent")
