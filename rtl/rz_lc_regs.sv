@@ -142,22 +142,27 @@ module rz_lc_regs
   // ---------------------------------------------------------------------------
   logic [COUNTER_COUNT-1:0][COUNTER_W-1:0] counter;
   logic [    N_CLASSES-1:0][COUNTER_W-1:0] class_drops;
+  logic [             31:0]                class_data;
   logic [             31:0]                read_data;
   logic                                    read_ok;
   logic                                    write_ok;
+
+  always_comb begin
+    unique case (class_offset)
+      CLASS_OFFSET_W'(CLASS_CTRL_OFFSET):     class_data = class_word(class_ctrl[class_index]);
+      CLASS_OFFSET_W'(CLASS_MIN_OFFSET):      class_data = 32'(min_cells[class_index]);
+      CLASS_OFFSET_W'(CLASS_HEADROOM_OFFSET): class_data = 32'(headroom[class_index]);
+      default:                                class_data = 32'(xon_delta[class_index]);
+    endcase
+  end
 
   always_comb begin
     read_data = '0;
     read_ok   = 1'b1;
     write_ok  = 1'b0;
     if (in_class) begin
-      write_ok = 1'b1;
-      unique case (class_offset)
-        CLASS_OFFSET_W'(CLASS_CTRL_OFFSET):     read_data = class_word(class_ctrl[class_index]);
-        CLASS_OFFSET_W'(CLASS_MIN_OFFSET):      read_data = 32'(min_cells[class_index]);
-        CLASS_OFFSET_W'(CLASS_HEADROOM_OFFSET): read_data = 32'(headroom[class_index]);
-        default:                                read_data = 32'(xon_delta[class_index]);
-      endcase
+      write_ok  = 1'b1;
+      read_data = class_data;
     end else if (in_counters) begin
       read_data = counter[counter_index];
     end else if (in_class_drops) begin
@@ -211,6 +216,7 @@ module rz_lc_regs
   // ---------------------------------------------------------------------------
   // Write decode
   // ---------------------------------------------------------------------------
+  logic              [              31:0] old_word;
   logic              [              31:0] merged;
   logic              [         CNT_W-1:0] written_count;
   rz_lc_class_ctrl_t                      written_ctrl;
@@ -225,7 +231,25 @@ module rz_lc_regs
   logic              [ FLUSH_CLASS_W-1:0] flush_class_field;
   logic                                   flush_all_field;
 
-  assign merged = merge(read_data, pwdata_i, byte_mask);
+  // The merge takes the old value from the writable registers only, to keep
+  // the status and counter read mux off the reservation check path
+  always_comb begin
+    old_word = '0;
+    if (in_class) begin
+      old_word = class_data;
+    end else begin
+      unique case (addr)
+        LC_REG_CTRL:        old_word[CTRL_ENABLE_BIT] = enable;
+        LC_REG_SHARED_SIZE: old_word = 32'(shared_size);
+        LC_REG_PG_INDEX:    old_word = 32'(pg_index);
+        LC_REG_QUEUE_INDEX: old_word = 32'(queue_index);
+        LC_REG_ERR_IRQ_EN:  old_word = 32'(err_irq_en);
+        default:            ;
+      endcase
+    end
+  end
+
+  assign merged = merge(old_word, pwdata_i, byte_mask);
   assign written_count = merged[CNT_W-1:0];
   assign written_ctrl = class_fields(merged);
 
