@@ -734,9 +734,139 @@ package rz_tb_reg_test_pkg;
                         grants_at_clear);
       if (frames != 0 || shared.last_frame_cycle != frame_at)
         $fatal(1, "frame start expected in the clear cycle %0d", frame_at);
+
+      // Configuration errors at the frame boundary of the clear and the one after
+      for (int offset = 0; offset <= 1; offset++) clear_at_cfg_boundary(cfg, offset);
+
+      // Errors with their transfer in the cycle of the clear and the cycle after
+      disable_scheduler();
+      wait_fabric_quiet();
+      for (int offset = 0; offset <= 1; offset++) begin
+        clear_at_error(ERR_UNDERFLOW, offset);
+        clear_at_error(ERR_OVERFLOW, offset);
+        clear_at_error(ERR_BAD_REPORT, offset);
+        clear_at_error(ERR_BAD_ACK, offset);
+      end
       if (clear_failures != 0)
         $fatal(1, "%0d counter reads disagree with the ports", clear_failures);
       finish_run();
+    endtask
+
+    // An illegal SERVICE_CAP is checked at the next frame boundary, and the
+    // clear completes offset cycles before that boundary
+    task clear_at_cfg_boundary(cfg_t cfg, int offset);
+      longint        frame_at;
+      longint        clear_at;
+      logic   [31:0] value;
+      string         what;
+      what = $sformatf("clear_CFG_ERRORS_%0d", offset);
+      wait_frame();
+      reg_write(REG_SERVICE_CAP, 32'd0);
+      frame_at = next_frame_cycle();
+      clear_at = frame_at - longint'(offset);
+      if (now() >= clear_at - 1) $fatal(1, "%s: clear cycle %0d already passed", what, clear_at);
+      wait_until_cycle(clear_at - 1);
+      reg_write(REG_COMMAND, COMMAND_CLEAR_COUNTERS);
+      if (shared.apb_complete_cycle != clear_at)
+        $fatal(1, "%s: clear completed in cycle %0d", what, shared.apb_complete_cycle);
+      wait_until_cycle(frame_at + 8);
+      if (shared.last_frame_cycle != frame_at)
+        $fatal(
+            1,
+            "%s: frame boundary in cycle %0d, planned %0d",
+            what,
+            shared.last_frame_cycle,
+            frame_at
+        );
+      reg_read(counter_addr(CNT_CFG_ERRORS), value);
+      if (longint'(value) != ((frame_at > clear_at) ? 1 : 0)) begin
+        $display("MISMATCH %s: CFG_ERRORS = %0d, frame boundary in cycle %0d, clear in cycle %0d",
+                 what, value, frame_at, clear_at);
+        clear_failures++;
+      end
+      result({what, "_boundary_after_clear"}, $sformatf("%0d", frame_at - clear_at));
+      reg_write(REG_SERVICE_CAP, {16'd0, cfg.service_cap});
+      wait_frame();
+      reg_write(REG_ERR_STATUS, 32'(1) << ERR_CFG);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Counter clear against error transfers
+    // -------------------------------------------------------------------------
+    // The error's report or acknowledgment is placed in cycle clear_at +
+    // offset, and every counter is read back afterwards. The error counter
+    // must hold the error only when its transfer came after the clear, and
+    // every other counter must be 0 with the scheduler disabled.
+    localparam longint ERROR_LEAD = 20;
+    localparam int CLEAR_INPUT = 12;
+    localparam int CLEAR_PORT = 3;
+
+    task clear_at_error(int bit_index, int offset);
+      longint        clear_at;
+      longint        transfer_at;
+      longint        seen_at;
+      longint        limit;
+      logic   [31:0] word;
+      logic   [31:0] value;
+      string         what;
+      what = $sformatf("clear_%s_%0d", counter_name(ERROR_COUNTER[bit_index]), offset);
+
+      // An overflow needs a full VOQ first
+      if (bit_index == ERR_OVERFLOW) begin
+        raw_report(CLEAR_INPUT, report_word(KIND_ARRIVAL, CLEAR_PORT, OCC_MAX));
+        wait_reports_sent();
+        wait_cycles(4);
+      end
+
+      clear_at = now() + ERROR_LEAD;
+      transfer_at = clear_at + longint'(offset);
+      case (bit_index)
+        ERR_UNDERFLOW: word = report_word(KIND_DISCARD, CLEAR_PORT, 1);
+        ERR_OVERFLOW:  word = report_word(KIND_ARRIVAL, CLEAR_PORT, 1);
+        default:       word = {3'd4, 4'd0, 8'd2, 17'd1};
+      endcase
+      if (bit_index == ERR_BAD_ACK) shared.stray_ack_cycles.push_back(transfer_at);
+      else push_request(CLEAR_INPUT, REQUEST_RAW, 0, 0, word, transfer_at);
+
+      // The clear completes in clear_at while the transfer is watched
+      seen_at = -1;
+      limit   = transfer_at + 8;
+      fork
+        begin
+          wait_until_cycle(clear_at - 1);
+          reg_write(REG_COMMAND, COMMAND_CLEAR_COUNTERS);
+        end
+        begin
+          while (now() <= limit && seen_at < 0) begin
+            if (bit_index == ERR_BAD_ACK ? vif.ack_valid === 1'b1 :
+                (vif.tvalid[CLEAR_INPUT] === 1'b1 && vif.tready[CLEAR_INPUT] === 1'b1))
+              seen_at = now();
+            next_cycle();
+          end
+        end
+      join
+      if (shared.apb_complete_cycle != clear_at)
+        $fatal(1, "%s: clear completed in cycle %0d", what, shared.apb_complete_cycle);
+      if (seen_at != transfer_at)
+        $fatal(1, "%s: transfer in cycle %0d, planned %0d", what, seen_at, transfer_at);
+      wait_cycles(8);
+
+      for (int c = 0; c < COUNTER_COUNT; c++) begin
+        reg_read(counter_addr(c), value);
+        if (longint'(value) != ((c == ERROR_COUNTER[bit_index] && seen_at > clear_at) ? 1 : 0)) begin
+          $display("MISMATCH %s: %s = %0d, transfer in cycle %0d, clear in cycle %0d", what,
+                   counter_name(c), value, seen_at, clear_at);
+          clear_failures++;
+        end
+      end
+      result({what, "_transfer_after_clear"}, $sformatf("%0d", seen_at - clear_at));
+
+      if (bit_index == ERR_OVERFLOW) begin
+        raw_report(CLEAR_INPUT, report_word(KIND_DISCARD, CLEAR_PORT, OCC_MAX));
+        wait_reports_sent();
+      end
+      reg_write(REG_ERR_STATUS, 32'(1) << bit_index);
+      wait_cycles(4);
     endtask
 
     // -------------------------------------------------------------------------
