@@ -419,6 +419,19 @@ Specification.
        not count the boundary of a cycle with a valid acknowledgment
        (sections 10.3 and 13).
      - Top test ack_timeout_same_cycle
+   * - D23
+     - A CLEAR_COUNTERS write completing in the cycle of a report transfer
+       that raises BAD_REPORT. The report and acknowledgment errors reach the
+       register unit one cycle after their transfer, so the clear missed them
+       and the error counter counted an error of the write cycle, where
+       FRAMES, GRANTS, COMMANDS and ACKS do not count an event of that cycle.
+     - Medium
+     - Every error counter whose errors reach the unit one cycle after their
+       cycle at the ports takes the clear again in the next cycle, as
+       COMMANDS and ACKS do. Every counter now drops exactly the events and
+       errors of the write cycle and before (section 11.5).
+     - Top test clear_counters_event, for UNDERFLOWS, OVERFLOWS, BAD_REPORTS,
+       BAD_ACKS and CFG_ERRORS; proof registers.counters
 
 3 Line-Card VOQ Manager
 =======================

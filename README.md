@@ -261,13 +261,22 @@ None is listed at present. No known issue corrupts data or hangs the block.
   error_latency. Neither can be caused for certain at N = 16, and a late
   matching cannot occur with a legal configuration. Their delays in section
   11.4 were read from the RTL.
-- An error counter counts a report or acknowledgment error whose transfer is
-  in the cycle of a CLEAR_COUNTERS write, one cycle off from FRAMES, GRANTS,
-  COMMANDS and ACKS (interface specification, section 11.5).
+- The top test clear_counters_event places an error in the cycle of a
+  CLEAR_COUNTERS write and in the cycle after it for UNDERFLOWS, OVERFLOWS,
+  BAD_REPORTS, BAD_ACKS and CFG_ERRORS (at a frame boundary) only. LATE_ACKS,
+  SKIPPED_ACKS and ACK_TIMEOUTS can be caused at N = 16 but are not placed
+  against a clear, STALE_GRANTS and LATE_MATCHINGS cannot be caused for
+  certain, and a CFG error at a write cannot fall in either cycle. Their
+  clear is covered by the registers proof and the counter assertions of the
+  register checker.
 - The formal harnesses refer to unit internals by name. The register proofs
-  cover the counter clear for FRAMES, GRANTS, COMMANDS and ACKS only, and take
-  the one-cycle lags of the command and acknowledgment events as given. Both
-  lags are asserted in simulation (a_command_event_lag, a_ack_event_lag).
+  cover the counter clear of every counter, but take as given the one-cycle
+  lag from the ports to the register unit of the command and acknowledgment
+  events and of every error other than CFG. The command and acknowledgment
+  lags are asserted in simulation (a_command_event_lag, a_ack_event_lag), and
+  the error lags are checked only through the delays that error_latency
+  measures at the ports. MATCHINGS, MATCHED_PAIRS, RELEASES and CAP_EXPIRIES
+  are proved against the cycle their events reach the unit.
 - A lock on an input's own connection sends no command and raises no connect
   strobe on the engine link, so in its own round it looks like a refused
   request. The rematch monitor keeps its own copy of the arbitration state
