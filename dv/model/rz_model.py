@@ -230,8 +230,9 @@ ERR_COUNTER = {
     ERR_CFG: CNT_CFG_ERRORS,
 }
 
-# Counters of events seen at the ports, whose clear boundary is exact (11.5)
-PORT_COUNTERS = (CNT_FRAMES, CNT_GRANTS, CNT_COMMANDS, CNT_ACKS)
+# Counters of events seen at the ports, errors included, whose clear boundary
+# is exact (11.5). Errors are logged in their cycle C of section 11.4.
+PORT_COUNTERS = (CNT_FRAMES, CNT_GRANTS, CNT_COMMANDS, CNT_ACKS) + tuple(ERR_COUNTER.values())
 
 # fabric-side events depend on the candidate state
 BRANCH_ERRORS = (ERR_LATE_ACK, ERR_ACK_TIMEOUT, ERR_BAD_ACK, ERR_SKIPPED_ACK)

@@ -1319,6 +1319,21 @@ def test_clear_counters_boundary_at_port_events(offset):
             assert reader(model, pulse + 2) == {0}
 
 
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_clear_counters_boundary_at_report_errors(offset):
+    # Underflow of (3,1) transferred in cycle 60 and a bad report of input 2
+    # in cycle 61. A clear completing in the cycle of a transfer or later
+    # drops that error, one completing in the cycle before keeps it (11.5).
+    lines = preamble(4)
+    lines += [rep(60, 3, rm.KIND_DISCARD, 1, 2), rep(61, 2, 4, 0, 1),
+              f"W {60 + offset} 0x00c 0x2 0xf", "END 100"]
+    model = run_free(lines)
+    underflows = model.read_values(90, rm.REG_COUNTERS + 4 * rm.CNT_UNDERFLOWS)
+    bad_reports = model.read_values(90, rm.REG_COUNTERS + 4 * rm.CNT_BAD_REPORTS)
+    assert underflows == {1 if offset < 0 else 0}
+    assert bad_reports == {1 if offset < 1 else 0}
+
+
 # -----------------------------------------------------------------------------
 # Polling formula and half-maximum check
 # -----------------------------------------------------------------------------
