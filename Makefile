@@ -257,6 +257,17 @@ synth-units:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
+# Line-card manager: the large build synthesized and timed, the small build laid
+# out with its RAM macros
+.PHONY: synth-lc pnr-lc
+
+synth-lc:
+	$(MAKE) -C syn synth-lc BUILD=$(abspath $(BUILD))/lcsyn
+
+pnr-lc:
+	$(MAKE) -C syn pnr-lc BUILD=$(abspath $(BUILD))/lcsyn
+
+
 # -----------------------------------------------------------------------------
 # Gate-level simulation, before a release
 # -----------------------------------------------------------------------------

@@ -76,3 +76,56 @@ pnr:
 	$(FLOW) WORK_HOME=$(PNR_DIR) SRC_ROOT=$(PNR_DIR)/src N_PORTS=$(PNR_N_PORTS) $(PNR_STEP)
 	RZ_STAGE=$(PNR_STEP) $(FLOW) WORK_HOME=$(PNR_DIR) SRC_ROOT=$(PNR_DIR)/src \
 	  N_PORTS=$(PNR_N_PORTS) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report
+
+# =============================================================================
+# Line-card manager
+# =============================================================================
+# Builds are named after their rtl/rz_lc_<size>.f, which holds the parameters.
+# The RAMs are mapped to ASAP7 macros, which are counted from the netlist.
+LC_SYNTH_SIZE ?= large
+LC_PNR_SIZE   ?= small
+LC_PNR_STEP   ?= finish
+
+LC_RTL_LIST := $(shell cat $(REPO_DIR)/rtl/rz_lc_files.f) \
+               rtl/rz_lc_files.f rtl/rz_lc_large.f rtl/rz_lc_small.f
+
+LC_SYNTH_DIR = $(BUILD)/$(LC_SYNTH_SIZE)
+LC_PNR_DIR   = $(BUILD)/$(LC_PNR_SIZE)_pnr
+LC_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(SYN_DIR)/lc_config.mk NUM_CORES=$(FLOW_CORES)
+
+define lc_snapshot
+mkdir -p $(1)/rtl
+cd $(REPO_DIR) && for file in $(LC_RTL_LIST); do \
+  cmp -s $$file $(1)/$$file || cp $$file $(1)/$$file; \
+done
+endef
+
+define lc_macro_count
+@netlist=$(1)/results/asap7/rz_lc_$(2)/base/1_2_yosys.v; \
+macros=$$(grep -cE '^ *fakeram7_[0-9x]+ ' $$netlist); \
+echo "design rz_lc_$(2) RAM macros $$macros"; \
+test "$$macros" -gt 0 || { echo "FAIL: no RAM macro in $$netlist"; exit 1; }
+endef
+
+.PHONY: synth-lc pnr-lc
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner
+# -----------------------------------------------------------------------------
+synth-lc:
+	$(call lc_snapshot,$(LC_SYNTH_DIR)/src)
+	$(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR) SRC_ROOT=$(LC_SYNTH_DIR)/src LC_SIZE=$(LC_SYNTH_SIZE) synth
+	$(call lc_macro_count,$(LC_SYNTH_DIR),$(LC_SYNTH_SIZE))
+	RZ_STAGE=synth $(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR) SRC_ROOT=$(LC_SYNTH_DIR)/src \
+	  LC_SIZE=$(LC_SYNTH_SIZE) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report
+
+# -----------------------------------------------------------------------------
+# Layout of the small build with its macros, both corners
+# -----------------------------------------------------------------------------
+pnr-lc:
+	$(call lc_snapshot,$(LC_PNR_DIR)/src)
+	$(LC_FLOW) WORK_HOME=$(LC_PNR_DIR) SRC_ROOT=$(LC_PNR_DIR)/src LC_SIZE=$(LC_PNR_SIZE) $(LC_PNR_STEP)
+	$(call lc_macro_count,$(LC_PNR_DIR),$(LC_PNR_SIZE))
+	RZ_STAGE=$(LC_PNR_STEP) $(LC_FLOW) WORK_HOME=$(LC_PNR_DIR) SRC_ROOT=$(LC_PNR_DIR)/src \
+	  LC_SIZE=$(LC_PNR_SIZE) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report

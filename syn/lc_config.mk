@@ -1,0 +1,70 @@
+# =============================================================================
+# lc_config.mk : OpenROAD flow configuration for the line-card manager
+# =============================================================================
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# -----------------------------------------------------------------------------
+# Build size and sources
+# -----------------------------------------------------------------------------
+# SRC_ROOT is the tree that holds rtl/, normally a snapshot taken by
+# syn/Makefile. LC_SIZE names a build (large or small), whose parameters are
+# read from its rtl/rz_lc_<size>.f so that synthesis and simulation agree.
+LC_SIZE  ?= large
+SRC_ROOT ?= $(abspath $(SYN_DIR)/..)
+
+LC_SIZE_FILE := $(SRC_ROOT)/rtl/rz_lc_$(LC_SIZE).f
+LC_PARAMS    := $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(shell cat $(LC_SIZE_FILE)))))
+
+ifeq ($(strip $(LC_PARAMS)),)
+  $(error no -G parameters found in $(LC_SIZE_FILE))
+endif
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = rz_lc_top
+export DESIGN_NICKNAME    = rz_lc_$(LC_SIZE)
+export VERILOG_FILES      = $(addprefix $(SRC_ROOT)/,$(shell cat $(SRC_ROOT)/rtl/rz_lc_files.f))
+export VERILOG_TOP_PARAMS = $(LC_PARAMS)
+export VERILOG_DEFINES    = -DRZ_LC_ASAP7_MACROS
+export SDC_FILE           = $(SYN_DIR)/constraints.sdc
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+# rz_lc_ram tiles every RAM with this macro. The macros have no GDS view.
+LC_MACROS = fakeram7_2048x39
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(LC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(LC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# Units above the platform's keep size stay as hierarchy, so that cells and
+# flip-flops can be counted per unit.
+export SYNTH_HDL_FRONTEND    = slang
+# The ownership loop runs once per cell, 8,192 times in the large build, over
+# the front end's default limit of 4,000.
+export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports --unroll-limit=16384
+export SYNTH_ARGS            = -noabc
+export SYNTH_HIERARCHICAL    = 1
+export SYNTH_MEMORY_MAX_BITS = 4096
+export ADDER_MAP_FILE        =
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
