@@ -77,7 +77,8 @@ endef
 # -----------------------------------------------------------------------------
 # One rule per simulation build, test run and mutant, written from the test
 # lists and the mutant table, so that new rows need no edit here.
-TEST_LIST_FILES := dv/tests/cases/unit_tests.txt dv/tests/cases/top_tests.txt
+TEST_LIST_FILES := dv/tests/cases/unit_tests.txt dv/tests/cases/top_tests.txt \
+                   $(wildcard dv/tests/cases/lc_tests.txt)
 TEST_LISTS      := $(addprefix --list ,$(TEST_LIST_FILES))
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 
@@ -108,23 +109,24 @@ FORCE:
 # Continuous integration
 # -----------------------------------------------------------------------------
 LINT_PARTS     := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-verilator-$(b)-checkers \
-                    lint-slang-$(b) lint-slang-$(b)-checkers)
+                    lint-slang-$(b) lint-slang-$(b)-checkers) \
+                  $(foreach b,$(BUILDS),lint-verilator-lc-$(b) lint-verilator-lc-$(b)-checkers \
+                    lint-slang-lc-$(b) lint-slang-lc-$(b)-checkers)
 ELAB_BUILDS    := small formal
-ELAB_PARTS     := $(foreach b,$(ELAB_BUILDS),elab-$(b))
+ELAB_PARTS     := $(foreach b,$(ELAB_BUILDS),elab-$(b) elab-lc-$(b))
 TEST_PARTS     := test-header test-model test-runs test-half-max-traces test-half-max-random \
                   test-polling
-COVERAGE_PARTS := coverage-merge
+COVERAGE_PARTS := coverage-merge coverage-lc
 FORMAL_PARTS   := formal-proofs
 MUTANT_PARTS   := mutant-report mutant-equivalence
 CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(FORMAL_PARTS) \
                   $(MUTANT_PARTS)
 
-.PHONY: test-header test-model test-runs test-half-max-traces test-half-max-random test-polling \
-        coverage-merge formal-proofs mutant-report mutant-equivalence
+.PHONY: test-large test-header test-model test-runs test-half-max-traces test-half-max-random \
+        test-polling coverage-merge coverage-lc formal-proofs mutant-report mutant-equivalence
 
-# With make -j the simulation builds come first, largest first, because the
-# N = 64 build and its runs are the longest chain
-ci: $(TEST_BUILDS) $(CI_PARTS)
+# The N = 64 build and its runs are the longest chain, so they start first
+ci: test-large $(TEST_BUILDS_SMALL) $(CI_PARTS)
 	$(call verdicts,$(CI_PARTS))
 
 # -----------------------------------------------------------------------------
@@ -145,6 +147,19 @@ lint-slang-%:
 	$(call part,$@,slang --error-limit=50 -Werror -f $(call build_f,$*) $(call checkers_f,$*) \
 	  --top rz_top)
 
+# Line-card manager
+LC_ASSERT_F   := rtl/rz_lc_assert.f
+lc_checkers_f = $(if $(filter %-checkers,$1),-f $(LC_ASSERT_F))
+lc_build_f    = rtl/rz_lc_$(patsubst %-checkers,%,$1).f
+
+lint-verilator-lc-%:
+	$(call part,$@,$(VERILATOR) --lint-only -Wall -f $(call lc_build_f,$*) \
+	  $(call lc_checkers_f,$*) rtl/lint/waivers.vlt --top-module rz_lc_top)
+
+lint-slang-lc-%:
+	$(call part,$@,slang --error-limit=50 -Werror -f $(call lc_build_f,$*) \
+	  $(call lc_checkers_f,$*) --top rz_lc_top)
+
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
@@ -163,6 +178,13 @@ elab-%:
 	$(call part,$@,yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(SLANG_UNROLL) \
 	  -f rtl/rz_$*.f --top rz_top; script syn/elab_checks.ys")
 
+# The check script names its top rz_top, so the manager's top is renamed to
+# that before the script runs
+elab-lc-%:
+	@mkdir -p $(BUILD)/elab
+	$(call part,$@,yosys -q -l $(BUILD)/elab/lc-$*.log -p "read_slang $(SLANG_UNROLL) \
+	  -f rtl/rz_lc_$*.f --top rz_lc_top; rename rz_lc_top rz_top; script syn/elab_checks.ys")
+
 # -----------------------------------------------------------------------------
 # Tests and coverage
 # -----------------------------------------------------------------------------
@@ -180,8 +202,16 @@ test-header:
 test-model:
 	$(call part,$@,$(PYTHON) -m pytest -q dv/model)
 
-test-runs: $(TEST_RUNS)
+test-runs: test-large $(TEST_RUNS_SMALL)
 	$(call part,$@,$(RUN_TESTS) --report)
+
+# The N = 64 chain runs in a make of its own. A make starts a target only
+# when its walk of the graph reaches it, and the walk stops at each job until
+# a slot is free, so N = 64 runs that became ready behind the mutants would
+# wait for every mutant to start. The inner make walks only this chain and
+# takes its slots from the same jobserver.
+test-large:
+	$(if $(TEST_RUNS_LARGE),+@$(MAKE) --no-print-directory $(TEST_RUNS_LARGE),@:)
 
 GREEDY_RUNS := $(addprefix run-top_,greedy_basic_n16_amber_fox greedy_basic_n16_cobalt_heron \
                  greedy_equal_weights_n16_amber_fox greedy_age_n16_quiet_river)
@@ -212,7 +242,12 @@ coverage: $(COVERAGE_PARTS)
 	$(call verdicts,$(COVERAGE_PARTS))
 
 coverage-merge: $(TEST_RUNS_COVERED)
-	$(call part,$@,$(PYTHON) dv/scripts/coverage.py --build $(BUILD) $(TEST_LISTS))
+	$(call part,$@,$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --block scheduler \
+	  $(TEST_LISTS))
+
+coverage-lc: $(TEST_RUNS_LC)
+	$(call part,$@,$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --block line-card \
+	  $(TEST_LISTS))
 
 # Long large-build runs, before a release
 test-long:
@@ -266,7 +301,6 @@ synth-lc:
 
 pnr-lc:
 	$(MAKE) -C syn pnr-lc BUILD=$(abspath $(BUILD))/lcsyn
-
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation, before a release

@@ -5,7 +5,8 @@
 """Points are merged by source position: the hierarchy of each point is replaced
 by its module name before the merge, so a line counts as covered when any
 instance at any build size reached it. The counting and the figures are
-verilator_coverage's own."""
+verilator_coverage's own. The scheduler and the line-card manager are
+separate blocks, each merged from its own tests and judged on its own RTL."""
 
 import argparse
 import csv
@@ -21,6 +22,8 @@ ROOT = run_tests.ROOT
 TARGET_PERCENT = 90.0
 DESIGN_PREFIX = "rtl/"
 CHECKER_PREFIX = "rtl/assert/"
+LC_PREFIXES = ("rtl/rz_lc_", "rtl/assert/rz_lc_")
+BLOCK_KINDS = {"scheduler": ("unit", "top"), "line-card": ("lc",)}
 SUMMARY_LINE = re.compile(r"^\s+(line|branch|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)")
 
 
@@ -44,6 +47,10 @@ def write_points(path, points):
         for fields, count in points:
             key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
             handle.write(f"C '{key}' {count}\n")
+
+
+def in_block(block, name):
+    return name.startswith(LC_PREFIXES) == (block == "line-card")
 
 
 def read_exclusions(path):
@@ -144,14 +151,16 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--list", action="append", required=True)
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--block", choices=sorted(BLOCK_KINDS), default="scheduler")
     args = parser.parse_args()
     build_root = os.path.abspath(args.build)
-    out_dir = os.path.join(build_root, "coverage")
+    out_dir = os.path.join(build_root, "coverage" if args.block == "scheduler"
+                           else f"coverage_{args.block}")
     os.makedirs(out_dir, exist_ok=True)
 
-    # Instrumented runs
+    # Instrumented runs of the block
     tests = [t for t in run_tests.read_lists(args.list)
-             if run_tests.instrumented(True, t.build_key)]
+             if run_tests.instrumented(True, t.build_key) and t.kind in BLOCK_KINDS[args.block]]
     missing = []
     points = []
     runs = 0
@@ -167,17 +176,21 @@ def main():
         else:
             missing.append(test.label)
     if missing or not points:
-        print("coverage: no coverage data for " + (", ".join(missing) or "any test"))
+        print(f"coverage: no {args.block} coverage data for "
+              + (", ".join(missing) or "any test"))
         return 1
 
     # Design points and cover properties, keyed by source position
-    rows = read_exclusions(os.path.join(ROOT, args.exclusions))
+    rows = [row for row in read_exclusions(os.path.join(ROOT, args.exclusions))
+            if in_block(args.block, row["file"])]
     used = set()
     cache = {}
     kept = []
     dropped = set()
     for fields, count in points:
         name = fields["f"]
+        if not in_block(args.block, name):
+            continue
         is_cover = fields["t"] == "user" and name.startswith(CHECKER_PREFIX)
         is_design = (fields["t"] in ("line", "branch") and name.startswith(DESIGN_PREFIX)
                      and not name.startswith(CHECKER_PREFIX))

@@ -6,14 +6,20 @@
 
   unit <name> <tb_top> <tb_filelist> <n_ports> <seed> [plusargs...] [known_issue]
   top  <name> <n_ports> <seed> [plusargs...] [known_issue]
+  lc   <name> <tb_top> <tb_filelist> <build> <seed> [plusargs...] [known_issue]
 
-A unit test passes when the simulator exits 0 and prints 'TEST PASSED'. A top
-test must also pass the reference model's trace check. A test marked
+Unit and top tests are scheduler tests, built from its file lists with
+-GN_PORTS. An lc test is a line-card manager test, built from
+rtl/rz_lc_<build>.f (small, large or formal), whose -G lines set the
+testbench's parameters. A test passes when the simulator exits 0 and prints
+'TEST PASSED'. A top test must also pass the reference model's trace check,
+and an lc test of tb_rz_lc_top the manager's trace check. A test marked
 known_issue is run and reported, and its failure does not fail the suite.
 
-With --coverage, builds below the large size are instrumented for line,
-branch and cover-property coverage, and each of their runs writes coverage.dat
-into its run folder. Large builds stay uninstrumented for their compile time.
+With --coverage, every build except the scheduler's N = 64 builds is
+instrumented for line, branch and cover-property coverage, and each of its
+runs writes coverage.dat into its run folder. The N = 64 builds stay
+uninstrumented for their compile time.
 
 Without a step option the script builds and runs the selected tests itself.
 Under make, --makefile writes one rule per build and per test, so that make's
@@ -39,16 +45,21 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-fno-var-tracking",
 ]
-# The large build's C++ holds functions so big that optimizing them takes the
-# compiler most of an hour, so it is compiled without optimization.
+# The large build's functions are split at 1,000 statements, because the
+# compiler's time at -O1 grows faster than their size. Unsplit, -O1 took the
+# compiler most of an hour, and -O0 code runs about four times slower.
 CXX_OPT_SMALL = "-O1"
-CXX_OPT_LARGE = "-O0"
+CXX_OPT_LARGE = "-O1"
+LARGE_FLAGS = ["--output-split-cfuncs", "1000"]
 LARGE_PORTS = 64
 # A large build compiles with at most this many jobs of its own, outside any
 # jobserver, because its peak memory per job has not been measured
 LARGE_BUILD_JOBS = 4
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
+LC_BUILDS = ("small", "large", "formal")
+LC_TRACE_TB = "tb_rz_lc_top"
+LC_TRACE_CHECK = "dv/model/check_lc_trace.py"
 SIM_TIMEOUT_S = 1800
 
 # Testbench files are left uninstrumented by the configuration file
@@ -70,20 +81,29 @@ class Test:
             self.name, n, self.seed = fields[1:4]
             self.tb_top, self.tb_f = TOP_TB, TOP_TB_F
             self.plusargs = fields[4:]
+        elif self.kind == "lc":
+            self.name, self.tb_top, self.tb_f, self.lc_build, self.seed = fields[1:6]
+            self.plusargs = fields[6:]
+            if self.lc_build not in LC_BUILDS:
+                raise ValueError(f"{self.where}: unknown line-card build {self.lc_build}")
         else:
             raise ValueError(f"{self.where}: unknown kind {self.kind}")
-        self.n_ports = int(n)
+        # A line-card build is named by its file list and not by a port count
+        self.n_ports = int(n) if self.kind != "lc" else 0
 
     @property
     def build_key(self):
-        return (self.tb_top, self.tb_f, self.n_ports)
+        size = self.lc_build if self.kind == "lc" else self.n_ports
+        return (self.tb_top, self.tb_f, size)
 
     @property
     def label(self):
-        return f"{self.kind}:{self.name}:n{self.n_ports}:{self.seed}"
+        size = self.lc_build if self.kind == "lc" else f"n{self.n_ports}"
+        return f"{self.kind}:{self.name}:{size}:{self.seed}"
 
 
 def read_lists(paths):
+    # A list may hold no test yet; the selection as a whole must hold one
     tests = []
     for path in paths:
         with open(path, encoding="utf-8") as handle:
@@ -94,13 +114,45 @@ def read_lists(paths):
     return tests
 
 
+def line_card(key):
+    return isinstance(key[2], str)
+
+
+def large(key):
+    return not line_card(key) and key[2] >= LARGE_PORTS
+
+
+def ports_of(key):
+    return 0 if line_card(key) else key[2]
+
+
 def instrumented(coverage, key):
-    return coverage and key[2] < LARGE_PORTS
+    return coverage and not large(key)
 
 
 def build_dir(build, key, covered):
-    tb_top, _, n_ports = key
-    return os.path.join(build, "sim", f"{tb_top}_n{n_ports}{'_cov' if covered else ''}")
+    tb_top, tb_f, size = key
+    if line_card(key):
+        # Two file lists for one top and build get folders of their own
+        stem = os.path.splitext(os.path.basename(tb_f))[0]
+        name = f"{tb_top}_{size}" if stem == tb_top else f"{tb_top}_{stem}_{size}"
+    else:
+        name = f"{tb_top}_n{size}"
+    return os.path.join(build, "sim", name + ("_cov" if covered else ""))
+
+
+def sources(key):
+    tb_top, tb_f, size = key
+    if line_card(key):
+        return ["-f", f"rtl/rz_lc_{size}.f", "-f", "rtl/rz_lc_assert.f", "-f", tb_f,
+                "--top-module", tb_top]
+    return ["-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
+            "--top-module", tb_top, f"-GN_PORTS={size}"]
+
+
+def build_order(keys):
+    # Largest first, and the top testbench first within its size
+    return sorted(keys, key=lambda k: (-ports_of(k), k[0] != TOP_TB, k[0], str(k[2]), k[1]))
 
 
 def under_jobserver():
@@ -117,21 +169,21 @@ def run_measured(cmd, cwd, log):
 
 
 def build(build_root, key, jobs, covered):
-    tb_top, tb_f, n_ports = key
+    tb_top = key[0]
     out = build_dir(build_root, key, covered)
     os.makedirs(out, exist_ok=True)
     status_path = os.path.join(out, VERDICT_FILE)
     if os.path.exists(status_path):
         os.remove(status_path)
-    if n_ports >= LARGE_PORTS:
+    if large(key):
         jobs = min(jobs, LARGE_BUILD_JOBS)
-    shared = under_jobserver() and n_ports < LARGE_PORTS
+    shared = under_jobserver() and not large(key)
     verilate = ["verilator", *VERILATOR_FLAGS, "--verilate-jobs", "1" if shared else str(jobs),
                 *(COVERAGE_FLAGS if covered else []),
-                "-f", "rtl/rz_files.f", "-f", "rtl/rz_assert.f", "-f", tb_f,
-                "--top-module", tb_top, f"-GN_PORTS={n_ports}",
+                *(LARGE_FLAGS if large(key) else []),
+                *sources(key),
                 "--Mdir", out, "-o", tb_top,
-                "-CFLAGS", CXX_OPT_LARGE if n_ports >= LARGE_PORTS else CXX_OPT_SMALL]
+                "-CFLAGS", CXX_OPT_LARGE if large(key) else CXX_OPT_SMALL]
     # Without -j the compile joins the jobserver of the calling make
     compile_cmd = ["make", "-C", out, "-f", f"V{tb_top}.mk",
                    *([] if shared else ["-j", str(jobs)])]
@@ -156,8 +208,17 @@ def build(build_root, key, jobs, covered):
 
 def build_line(key, ok, took, log, peak_kb):
     state = "ok" if ok else "FAILED, see " + log
-    return (f"build {key[0]} n{key[2]}: {state} ({took:.0f} s, "
+    size = key[2] if line_card(key) else f"n{key[2]}"
+    return (f"build {key[0]} {size}: {state} ({took:.0f} s, "
             f"largest process {peak_kb / 1048576:.1f} GB)")
+
+
+def trace_check(test):
+    if test.kind == "top":
+        return "dv/model/check_trace.py"
+    if test.kind == "lc" and test.tb_top == LC_TRACE_TB:
+        return LC_TRACE_CHECK
+    return None
 
 
 def run_dir_of(build_root, test):
@@ -192,12 +253,19 @@ def run(test, build_root, coverage):
         text = log.read()
     passed = code == 0 and "TEST PASSED" in text
     detail = "" if passed else f"exit {code}, see {log_path}"
-    if passed and test.kind == "top":
+    checker = trace_check(test)
+    if passed and checker:
         trace = os.path.join(run_dir, "trace.log")
         with open(check_log, "w", encoding="utf-8") as log:
-            check = subprocess.run([sys.executable, os.path.join(ROOT, "dv/model/check_trace.py"), trace],
-                                   cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
-        if check.returncode != 0:
+            if os.path.exists(os.path.join(ROOT, checker)):
+                check = subprocess.run([sys.executable, os.path.join(ROOT, checker), trace],
+                                       cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       check=False)
+                code = check.returncode
+            else:
+                log.write(f"run_tests: trace checker {checker} not found\n")
+                code = "missing"
+        if code != 0:
             passed = False
             detail = f"model check failed, see {check_log}"
     figures = [line.strip() for line in text.splitlines() if line.startswith("FIGURE ")]
@@ -237,7 +305,7 @@ def write_if_changed(path, text):
 def write_makefile(path, tests, coverage):
     """Rules for make: build-<folder> builds, run-<test> runs, largest first."""
     # The top testbench has the longest runs, so it leads its size
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (-k[2], k[0] != TOP_TB, k[0]))
+    keys = build_order({t.build_key for t in tests})
     builds = {k: "build-" + build_name(k, instrumented(coverage, k)) for k in keys}
     ordered = sorted(tests, key=lambda t: -t.n_ports)
     runs = {t.label: "run-" + t.label.replace(":", "_") for t in tests}
@@ -245,9 +313,15 @@ def write_makefile(path, tests, coverage):
         "# Generated by dv/scripts/run_tests.py --makefile from the test lists",
         "",
         "TEST_BUILDS := " + " ".join(builds[k] for k in keys),
+        "TEST_BUILDS_LARGE := " + " ".join(builds[k] for k in keys if large(k)),
+        "TEST_BUILDS_SMALL := " + " ".join(builds[k] for k in keys if not large(k)),
         "TEST_RUNS := " + " ".join(runs[t.label] for t in ordered),
+        "TEST_RUNS_LARGE := " + " ".join(runs[t.label] for t in ordered if large(t.build_key)),
+        "TEST_RUNS_SMALL := " + " ".join(runs[t.label] for t in ordered
+                                         if not large(t.build_key)),
         "TEST_RUNS_COVERED := " + " ".join(runs[t.label] for t in ordered
                                            if instrumented(coverage, t.build_key)),
+        "TEST_RUNS_LC := " + " ".join(runs[t.label] for t in ordered if t.kind == "lc"),
         "",
         ".PHONY: $(TEST_BUILDS) $(TEST_RUNS)",
         "",
@@ -256,12 +330,11 @@ def write_makefile(path, tests, coverage):
     # to fit in memory
     previous_large = None
     for key in keys:
-        large = key[2] >= LARGE_PORTS
-        after = f" | {previous_large}" if large and previous_large else ""
+        after = f" | {previous_large}" if large(key) and previous_large else ""
         lines += [f"{builds[key]}:{after}",
                   f"\t+-@$(RUN_TESTS) --build-one {build_name(key, instrumented(coverage, key))}",
                   ""]
-        if large:
+        if large(key):
             previous_large = builds[key]
     for test in tests:
         lines += [f"{runs[test.label]}: {builds[test.build_key]}",
@@ -384,13 +457,13 @@ def main():
 
     # Largest builds first, so that the long compile overlaps the small ones,
     # and one N = 64 build at a time as under make
-    keys = sorted({t.build_key for t in tests}, key=lambda k: (-k[2], k[0] != TOP_TB, k[0]))
+    keys = build_order({t.build_key for t in tests})
     built = {}
     build_jobs = max(1, args.jobs // 2)
     large_lock = threading.Lock()
 
     def build_key(key):
-        if key[2] < LARGE_PORTS:
+        if not large(key):
             return build(build_root, key, build_jobs, instrumented(args.coverage, key))
         with large_lock:
             return build(build_root, key, build_jobs, instrumented(args.coverage, key))
