@@ -1,0 +1,223 @@
+// =============================================================================
+// rz_sys_occupancy.sv : Scheduler VOQ occupancy rebuilt from its ports
+// =============================================================================
+
+module rz_sys_occupancy
+  import rz_sys_pkg::*;
+#(
+    parameter  int N_PORTS = 4,
+    localparam int PORT_W  = $clog2(N_PORTS)
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic [N_PORTS-1:0]             tvalid_i,
+    input logic [N_PORTS-1:0]             tready_i,
+    input logic [N_PORTS-1:0][      31:0] tdata_i,
+    input logic [N_PORTS-1:0]             resync_i,
+    input logic [N_PORTS-1:0]             grant_valid_i,
+    input logic [N_PORTS-1:0][PORT_W-1:0] grant_port_i
+);
+
+  timeunit 1ns; timeprecision 100ps;
+
+  localparam int KIND_ARRIVAL = 0;
+  localparam int KIND_DISCARD = 1;
+  localparam int KIND_HEAD = 2;
+  localparam int KIND_RESYNC = 3;
+
+  localparam int REPORT_BOUND = 2 * N_PORTS + 8;
+
+  rz_sys_env shared;
+
+  // Report taken in the previous cycle, applied around the serve of that
+  // cycle, whose grant shows in this one
+  bit        taken      [N_PORTS];
+  int        taken_kind [N_PORTS];
+  int        taken_port [N_PORTS];
+  int        taken_count[N_PORTS];
+  int        occupancy  [N_PORTS] [N_PORTS];
+
+  // Line-card shadow of the same counts, and the bound on unreported changes
+  int        shadow     [N_PORTS] [N_PORTS];
+  longint    unreported [N_PORTS] [N_PORTS];
+  bit        bound_open [N_PORTS];
+  bit        counted    [N_PORTS] [N_PORTS];
+  bit        waiting    [N_PORTS];
+
+  initial begin
+    shared = sys_env();
+    clear();
+  end
+
+  function automatic void clear();
+    foreach (taken[i]) taken[i] = 0;
+    foreach (occupancy[i, j]) begin
+      occupancy[i][j]  = 0;
+      shadow[i][j]     = 0;
+      unreported[i][j] = -1;
+      counted[i][j]    = 0;
+    end
+    foreach (bound_open[i]) begin
+      bound_open[i] = 0;
+      waiting[i] = 0;
+    end
+  endfunction
+
+  // Shadow as the line card keeps it: the grant of a cycle, then the report
+  function automatic void shadow_cycle(int i);
+    logic [31:0] word;
+    int          kind;
+    int          j;
+    int          count;
+    for (int k = 0; k < N_PORTS; k++) counted[i][k] = 0;
+    if (grant_valid_i[i]) begin
+      j = int'(grant_port_i[i]);
+      if (shadow[i][j] > 0) shadow[i][j]--;
+    end
+    bound_open[i] = tready_i[i] && !resync_i[i];
+    waiting[i] = tvalid_i[i] && !tready_i[i];
+    if (!(tvalid_i[i] && tready_i[i])) return;
+    word  = tdata_i[i];
+    kind  = int'(word[31:29]);
+    j     = int'(word[24:17]);
+    count = int'(word[15:0]);
+    if (kind == KIND_RESYNC) begin
+      for (int k = 0; k < N_PORTS; k++) shadow[i][k] = 0;
+    end else if (j < N_PORTS && (kind == KIND_ARRIVAL || kind == KIND_DISCARD)) begin
+      shadow[i][j] = (kind == KIND_ARRIVAL) ? shadow[i][j] + count :
+          (count > shadow[i][j]) ? 0 : shadow[i][j] - count;
+      counted[i][j] = 1;
+    end
+  endfunction
+
+  function automatic void take_report(int i, logic [31:0] word, bit resync);
+    int kind;
+    int port;
+    kind = int'(word[31:29]);
+    port = int'(word[24:17]);
+    if (resync) begin
+      if (kind == KIND_RESYNC) for (int j = 0; j < N_PORTS; j++) occupancy[i][j] = 0;
+      return;
+    end
+    if (kind > KIND_RESYNC || port >= N_PORTS || kind == KIND_RESYNC) begin
+      shared.fail($sformatf("input %0d: bad report 0x%08h", i, word));
+      return;
+    end
+    case (kind)
+      KIND_ARRIVAL: shared.arrival_reports++;
+      KIND_DISCARD: shared.discard_reports++;
+      default:      shared.head_reports++;
+    endcase
+    if (kind == KIND_ARRIVAL || kind == KIND_DISCARD) begin
+      if (word[15:0] == 16'd0)
+        shared.fail($sformatf("input %0d: count report of zero cells, 0x%08h", i, word));
+      taken[i] = 1;
+      taken_kind[i] = kind;
+      taken_port[i] = port;
+      taken_count[i] = int'(word[15:0]);
+    end
+  endfunction
+
+  // Discard, then serve, then arrival, for the reports of one serve cycle
+  always @(posedge clk_i) begin
+    int j;
+    if (rst_ni !== 1'b1) begin
+      clear();
+    end else begin
+      for (int i = 0; i < N_PORTS; i++) begin
+        if (taken[i] && taken_kind[i] == KIND_DISCARD) begin
+          j = taken_port[i];
+          if (taken_count[i] > occupancy[i][j])
+            shared.fail($sformatf(
+                        "input %0d: discard of %0d cells from VOQ %0d holding %0d",
+                        i,
+                        taken_count[i],
+                        j,
+                        occupancy[i][j]
+                        ));
+          occupancy[i][j] = (taken_count[i] > occupancy[i][j]) ? 0 :
+              occupancy[i][j] - taken_count[i];
+        end
+        if (grant_valid_i[i]) begin
+          j = int'(grant_port_i[i]);
+          if (occupancy[i][j] == 0)
+            shared.fail($sformatf("input %0d: grant for output %0d with no cell reported", i, j));
+          else occupancy[i][j]--;
+        end
+        if (taken[i] && taken_kind[i] == KIND_ARRIVAL) begin
+          j = taken_port[i];
+          occupancy[i][j] += taken_count[i];
+        end
+        taken[i] = 0;
+        if (tvalid_i[i] && tready_i[i]) take_report(i, tdata_i[i], resync_i[i]);
+        shadow_cycle(i);
+      end
+    end
+    foreach (occupancy[i, j]) shared.occupancy[i][j] = occupancy[i][j];
+  end
+
+  // A count report rising in this cycle carries U(j) - SH(j) at its start
+  function automatic void check_count(int i);
+    logic [31:0] word;
+    int          kind;
+    int          j;
+    int          expected;
+    word = tdata_i[i];
+    kind = int'(word[31:29]);
+    j    = int'(word[24:17]);
+    if (j >= N_PORTS || (kind != KIND_ARRIVAL && kind != KIND_DISCARD)) return;
+    expected = shared.queued[i][j] - shared.pending_grants[i][j];
+    if (expected < 0) expected = 0;
+    expected -= shadow[i][j];
+    if (kind == KIND_DISCARD) expected = -expected;
+    if (expected > 65535) expected = 65535;
+    if (int'(word[15:0]) != expected)
+      shared.fail($sformatf(
+                  "input %0d: %0s report for output %0d counts %0d, line card owes %0d",
+                  i,
+                  (kind == KIND_ARRIVAL) ? "arrival" : "discard",
+                  j,
+                  word[15:0],
+                  expected
+                  ));
+  endfunction
+
+  // A reported cell is queued on its line card and not yet granted, and a
+  // count change is reported within the bound while tready stays high.
+  // Checked between edges, after every model has taken the cycle.
+  always @(negedge clk_i) begin
+    int difference;
+    if (rst_ni === 1'b1) begin
+      for (int i = 0; i < N_PORTS; i++) begin
+        if (tvalid_i[i] && !waiting[i]) check_count(i);
+        for (int j = 0; j < N_PORTS; j++) begin
+          difference = shared.queued[i][j] - shared.pending_grants[i][j];
+          if (difference < 0) difference = 0;
+          difference -= shadow[i][j];
+          if (!bound_open[i] || counted[i][j] || difference == 0) unreported[i][j] = -1;
+          if (difference != 0 && unreported[i][j] < 0) unreported[i][j] = shared.cycle + 1;
+          if (unreported[i][j] >= 0 && shared.cycle - unreported[i][j] > REPORT_BOUND) begin
+            shared.fail($sformatf(
+                        "input %0d: count change of output %0d unreported since cycle %0d, %0d cells",
+                        i,
+                        j,
+                        unreported[i][j],
+                        difference
+                        ));
+            unreported[i][j] = -1;
+          end
+          if (occupancy[i][j] + shared.pending_grants[i][j] > shared.queued[i][j])
+            shared.fail($sformatf(
+                        "input %0d: scheduler counts %0d cells for output %0d with %0d grants pending, line card queues %0d",
+                        i,
+                        occupancy[i][j],
+                        j,
+                        shared.pending_grants[i][j],
+                        shared.queued[i][j]
+                        ));
+        end
+      end
+    end
+  end
+
+endmodule
