@@ -247,15 +247,14 @@ module tb_rz_lc_top;
   // ---------------------------------------------------------------------------
   // Port checks
   // ---------------------------------------------------------------------------
-  // Every port is idle in reset, from the first edge that sees rst_ni low
-  logic rst_seen = 1'b1;
+  // Every port is idle in every reset cycle. Cycle 0 is left out, because
+  // the registers hold their random initial values until its closing edge.
   always @(posedge clk) begin
-    if (rst_n !== 1'b1 && rst_seen === 1'b0) begin
+    if (rst_n !== 1'b1 && now() > 1) begin
       if (s_enq_tready !== 1'b0 || m_enq_rsp_valid !== 1'b0 || m_deq_valid !== 1'b0 ||
           s_rel_tready !== 1'b0 || m_rep_tvalid !== 1'b0 || pause !== '0 || irq !== 1'b0)
         shared.fail("a port of the block is not idle in reset");
     end
-    rst_seen <= rst_n;
   end
 
   // A report stays valid with frozen data until it is taken
