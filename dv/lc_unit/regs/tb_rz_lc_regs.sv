@@ -582,6 +582,54 @@ module tb_rz_lc_regs
     read_reg(LC_REG_STATUS, 0);
   endtask
 
+  // Random accesses over the map; the bound checker holds the reference
+  // configuration, refusal and response rules, and this task cross-checks
+  // CFG_ERRORS against the refusals it counts from cfg_error
+  longint unsigned rng_state;
+  int              refusals_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.cfg_error) refusals_seen++;
+  end
+
+  function automatic int unsigned next_random(int unsigned range);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return int'(rng_state >> 33) % range;
+  endfunction
+
+  task automatic random_accesses(int count);
+    logic [APB_ADDR_W-1:0] address;
+    logic [          31:0] data;
+    int                    refusals_start;
+    rng_state = 64'h9e37_79b9_7f4a_7c15;
+    write_reg(LC_REG_COMMAND, 1);
+    refusals_start = refusals_seen;
+    read_reg(counter_reg(CNT_CFG_ERRORS), 0);
+    for (int i = 0; i < count; i++) begin
+      unique case (next_random(
+          4
+      ))
+        0: address = class_reg(int'(next_random(N_CLASSES)), 4 * int'(next_random(4)));
+        1: address = LC_REG_SHARED_SIZE;
+        2: address = APB_ADDR_W'(4 * next_random(1024));
+        default: address = class_reg(int'(next_random(N_CLASSES)), 0);
+      endcase
+      data = (next_random(2) == 0) ?
+          32'(next_random(CELLS / N_SOURCES + 2)) : {next_random(65536), 16'(next_random(65536))};
+      if (address == LC_REG_COMMAND || address == LC_REG_ERR_STATUS) data = 0;
+      flush_busy = next_random(2) == 0;
+      apb_access(next_random(3) != 0, address, data, 4'(next_random(16)));
+    end
+    // Let the error of a refused last write reach refusals_seen
+    flush_busy = 1'b0;
+    repeat (2) @(negedge clk);
+    read_reg(counter_reg(CNT_CFG_ERRORS), refusals_seen - refusals_start);
+    if (refusals_seen == refusals_start) fail("no refused write in the random accesses");
+    $display("random accesses: %0d, refused: %0d", count, refusals_seen - refusals_start);
+  endtask
+
   initial begin
     cycle          = 0;
     checks         = 0;
@@ -594,6 +642,7 @@ module tb_rz_lc_regs
     free_count     = CNT_W'(CELLS);
     flush_busy     = 1'b0;
     phase_checking = 1'b0;
+    refusals_seen  = 0;
     clear_events();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs_all";
 
@@ -608,6 +657,7 @@ module tb_rz_lc_regs
       "regs_reset": reset_values();
       "regs_write_read": write_read_all();
       "regs_refusal": refusals();
+      "regs_random": random_accesses(4000);
       "regs_all": begin
         reset_values();
         unmapped();
@@ -617,6 +667,7 @@ module tb_rz_lc_regs
         counters();
         errors_irq();
         flush_command();
+        random_accesses(4000);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
