@@ -548,8 +548,10 @@ valid when rep_resync_i rises stays until it is accepted. A resync report
 is sampled high until the resync report is accepted. Its tvalid rises in the
 first cycle after the one in which it became owed in which no other report is
 valid. No count or head report is loaded while a resync report is owed or
-valid, so none rises from the first cycle in which rep_resync_i is sampled
-high until the cycle after the resync report is accepted.
+valid. A report loaded in the cycle before rep_resync_i rises can still rise
+in that first cycle, and it is then accepted ahead of the resync report. From
+the second cycle in which rep_resync_i is high until the cycle after the
+resync report is accepted, no count or head report rises.
 
 After a resync report is accepted, every SH(j) is 0 and every nonempty output
 owes a head report, so the whole contents are reported again as arrivals

@@ -326,13 +326,19 @@ module rz_lc_dequeue
   // ---------------------------------------------------------------------------
   // Descriptor (P + 3)
   // ---------------------------------------------------------------------------
+  // The valid is gated by the reset as well, so that a descriptor committed
+  // just before the reset does not appear in its first cycle
+  logic descriptor_valid_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      m_deq_valid_o <= 1'b0;
+      descriptor_valid_q <= 1'b0;
     end else begin
-      m_deq_valid_o <= commit_valid;
+      descriptor_valid_q <= commit_valid;
     end
   end
+
+  assign m_deq_valid_o = descriptor_valid_q && rst_ni;
 
   always_ff @(posedge clk_i) begin
     m_deq_addr_o    <= deq.head_addr;

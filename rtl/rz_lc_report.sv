@@ -163,7 +163,7 @@ module rz_lc_report
   assign resync_busy    = resync_owed || (report_valid_q && report_q.kind == REP_RESYNC);
   assign resync_accept  = accept && report_q.kind == REP_RESYNC;
   assign count_accept   = accept && (report_q.kind == REP_ARRIVAL || report_q.kind == REP_DISCARD);
-  assign m_rep_tvalid_o = report_valid_q;
+  assign m_rep_tvalid_o = report_valid_q && rst_ni;
   assign m_rep_tdata_o  = report_q;
 
   // ---------------------------------------------------------------------------

@@ -391,6 +391,7 @@ class Model:
         self.head_optional = set()
         self.resync_owed = None
         self.resync_done = False
+        self.resync_open = False
         self.grant_cycles = defaultdict(list)
         self.flush_cycles = defaultdict(list)
         self.pending_arrival = None
@@ -963,7 +964,8 @@ class Model:
     def _reports(self, t, kinds, levels):
         p = self.p
         resync = levels["RESYNC"]
-        if resync and self.resync_owed is None and not self.resync_done:
+        if resync and self.resync_owed is None and not self.resync_done \
+                and not self.resync_open:
             self.resync_owed = t
         if not resync:
             self.resync_done = False
@@ -1066,8 +1068,10 @@ class Model:
             if self.resync_owed is None or self.resync_owed >= t:
                 self._mismatch(t, "REP", "resync report that is not owed")
             self.resync_owed = None
+            self.resync_open = True
             return
-        if self.resync_owed is not None:
+        # A report loaded before the resync became owed can rise in its first cycle
+        if self.resync_owed is not None and self.resync_owed < t:
             self._mismatch(t, "REP", f"report {data:#x} rises while resynchronization is owed")
         if kind == KIND_HEAD:
             owed = self.head_owed.get(port)
@@ -1117,6 +1121,7 @@ class Model:
             self.sched = [0] * p.n_outputs
             self.touched.update(range(p.n_outputs))
             self.resync_done = True
+            self.resync_open = False
             for k in range(p.n_outputs):
                 if self.q_out[k]:
                     self.head_owed[k] = t

@@ -156,29 +156,39 @@ module rz_sys_occupancy
     foreach (occupancy[i, j]) shared.occupancy[i][j] = occupancy[i][j];
   end
 
-  // A count report rising in this cycle carries U(j) - SH(j) at its start
+  // A count report rising in this cycle lies within the range of the line-card
+  // specification, section 7.3, taken from U(j) and SH(j) at its start: an
+  // arrival from 1 to U - SH, a discard from max(SH - U, 1) to SH
   function automatic void check_count(int i);
     logic [31:0] word;
     int          kind;
     int          j;
-    int          expected;
+    int          unreported;
+    int          low;
+    int          high;
     word = tdata_i[i];
     kind = int'(word[31:29]);
     j    = int'(word[24:17]);
     if (j >= N_PORTS || (kind != KIND_ARRIVAL && kind != KIND_DISCARD)) return;
-    expected = shared.queued[i][j] - shared.pending_grants[i][j];
-    if (expected < 0) expected = 0;
-    expected -= shadow[i][j];
-    if (kind == KIND_DISCARD) expected = -expected;
-    if (expected > 65535) expected = 65535;
-    if (int'(word[15:0]) != expected)
+    unreported = shared.queued[i][j] - shared.pending_grants[i][j];
+    if (unreported < 0) unreported = 0;
+    if (kind == KIND_ARRIVAL) begin
+      low  = 1;
+      high = unreported - shadow[i][j];
+    end else begin
+      low  = (shadow[i][j] - unreported > 1) ? shadow[i][j] - unreported : 1;
+      high = shadow[i][j];
+    end
+    if (high > 65535) high = 65535;
+    if (int'(word[15:0]) < low || int'(word[15:0]) > high)
       shared.fail($sformatf(
-                  "input %0d: %0s report for output %0d counts %0d, line card owes %0d",
+                  "input %0d: %0s report for output %0d counts %0d, allowed %0d to %0d",
                   i,
                   (kind == KIND_ARRIVAL) ? "arrival" : "discard",
                   j,
                   word[15:0],
-                  expected
+                  low,
+                  high
                   ));
   endfunction
 

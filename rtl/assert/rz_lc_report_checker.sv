@@ -37,7 +37,11 @@ module rz_lc_report_checker
   logic          [N_OUTPUTS-1:0]            late;
   logic          [N_OUTPUTS-1:0][AGE_W-1:0] age_q;
 
-  assign report    = m_rep_tdata_o;
+  logic                                     count_accepted;
+
+  assign report = m_rep_tdata_o;
+  assign count_accepted = m_rep_tvalid_o && m_rep_tready_i
+                       && ((report.kind == REP_ARRIVAL) || (report.kind == REP_DISCARD));
   assign presented = m_rep_tvalid_o && !waiting_q;
 
   always_ff @(posedge clk_i) begin
@@ -45,7 +49,10 @@ module rz_lc_report_checker
     slot_start_qq <= rst_ni && slot_start_q;
     waiting_q     <= rst_ni && m_rep_tvalid_o && !m_rep_tready_i;
     for (int j = 0; j < N_OUTPUTS; j++) begin
-      if (!rst_ni || !m_rep_tready_i || rep_resync_i || unreported[j] == shadow_q[j]) begin
+      // Under steady arrivals the difference never returns to zero, so a
+      // count report for the output also restarts its age
+      if (!rst_ni || !m_rep_tready_i || rep_resync_i || unreported[j] == shadow_q[j]
+          || (count_accepted && (32'(report.port) == j))) begin
         age_q[j] <= '0;
       end else if (age_q[j] <= AGE_LIMIT) begin
         age_q[j] <= age_q[j] + 1'b1;
@@ -98,7 +105,7 @@ module rz_lc_report_checker
 
   a_only_resync_when_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   presented && resync_owed |-> report.kind == REP_RESYNC);
+                   presented && $past(resync_owed) |-> report.kind == REP_RESYNC);
 
   a_no_discard_at_b2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
