@@ -357,11 +357,18 @@ def test_resync_count_report_in_the_cycle_after_acceptance():
     assert model.sh == [2, 0]
 
 
-def test_resync_count_report_while_owed_fails():
-    # the resync report is owed from 40, when rep_resync_i is first sampled high
+def test_resync_count_report_in_the_first_resync_cycle():
+    # a report loaded before rep_resync_i rises in 40 may rise in 40
     model = run_lines(change_report(resync_lines(), 39, "0x1", 40, "0x1"))
-    assert [m.text for m in model.mismatches] == \
-        ["report 0x1 rises while resynchronization is owed"]
+    assert model.passed(), model.mismatches
+
+
+def test_resync_count_report_while_owed_fails():
+    # the resync report is owed from 40, so no count report rises in 41
+    lines = change_report(resync_lines(), 41, "0x60000000", 42, "0x60000000")
+    model = run_lines(change_report(lines, 39, "0x1", 41, "0x1"))
+    assert "report 0x1 rises while resynchronization is owed" in \
+        [m.text for m in model.mismatches]
 
 
 @pytest.mark.parametrize("text", [
