@@ -41,13 +41,14 @@ module rz_regs_checker
     input logic [   PORT_W-1:0] capture_output_i,
 
     // Counted events and counters
-    input logic [N_PORTS-1:0] grant_i,
-    input logic               command_i,
-    input logic               ack_i,
-    input logic [  CNT_W-1:0] frames_i,
-    input logic [  CNT_W-1:0] grants_i,
-    input logic [  CNT_W-1:0] commands_i,
-    input logic [  CNT_W-1:0] acks_i,
+    input logic [      N_PORTS-1:0]            grant_i,
+    input logic                                matching_i,
+    input logic [         PORT_W:0]            matched_pairs_i,
+    input logic                                command_i,
+    input logic                                ack_i,
+    input logic [      N_PORTS-1:0]            release_lock_i,
+    input logic [      N_PORTS-1:0]            cap_expiry_i,
+    input logic [COUNTER_COUNT-1:0][CNT_W-1:0] counters_i,
 
     // Error events
     input logic [N_PORTS-1:0]             underflow_i,
@@ -77,8 +78,6 @@ module rz_regs_checker
 
   localparam int unsigned GREEDY_SPAN = 3 * N_PORTS + 64 + 2;
   localparam int unsigned ITER_SPAN = 7 * ITERATIONS + 6 + 2;
-
-  localparam int POPCOUNT_W = PORT_W + 1;
 
   // ---------------------------------------------------------------------------
   // Register map
@@ -320,62 +319,77 @@ module rz_regs_checker
   end
 
   // ---------------------------------------------------------------------------
-  // Reference port counters
+  // Reference counters
   // ---------------------------------------------------------------------------
-  // FRAMES and GRANTS events are seen at the ports in the cycle they reach
-  // this unit. COMMANDS and ACKS reach it one cycle after their handshake, so
-  // their reference takes the clear one cycle later. A counter reads the
-  // reference of the cycle before, the event stage of the unit, and reads 0
-  // from the second cycle after the clearing write.
-  typedef enum int unsigned {
-    PORT_FRAMES   = 0,
-    PORT_GRANTS   = 1,
-    PORT_COMMANDS = 2,
-    PORT_ACKS     = 3
-  } port_counter_e;
+  // The reference counts each event in the cycle it reaches this unit.
+  // Frames, grants and a CFG error at a frame boundary arrive in the cycle
+  // they are seen at the ports (early). Commands, acknowledgments, the other
+  // errors and a CFG error at a write arrive one cycle after their port cycle
+  // (late), so a late event of the cycle after the clearing write is dropped.
+  // MATCHINGS, MATCHED_PAIRS, RELEASES and CAP_EXPIRIES are taken as early. A
+  // counter reads the reference of the cycle before, the event stage of the
+  // unit.
+  localparam int EVENT_W = (TAG_W > PORT_W) ? TAG_W + 1 : PORT_W + 1;
 
-  localparam int PORT_COUNTERS = 4;
+  function automatic logic [EVENT_W-1:0] ones(input logic [N_PORTS-1:0] bits);
+    logic [EVENT_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < N_PORTS; i++) begin
+      sum += EVENT_W'(bits[i]);
+    end
+    return sum;
+  endfunction
 
-  logic [PORT_COUNTERS-1:0][POPCOUNT_W-1:0] port_events;
-  logic [PORT_COUNTERS-1:0][     CNT_W-1:0] port_model_q;
-  logic [PORT_COUNTERS-1:0][     CNT_W-1:0] port_model_prev_q;
-  logic [PORT_COUNTERS-1:0][     CNT_W-1:0] port_expected;
-  logic                                     clear_write;
-  logic                                     clear_write_q;
-  logic                                     clear_write_qq;
+  logic [COUNTER_COUNT-1:0][EVENT_W-1:0] early_events;
+  logic [COUNTER_COUNT-1:0][EVENT_W-1:0] late_events;
+  logic [COUNTER_COUNT-1:0][  CNT_W-1:0] counter_model_q;
+  logic [COUNTER_COUNT-1:0][  CNT_W-1:0] counter_expected;
+  logic                                  clear_write;
+  logic                                  clear_write_q;
 
   assign clear_write = command_write && pwdata_i[COMMAND_CLEAR_COUNTERS_BIT];
 
   always_comb begin
-    port_events[PORT_FRAMES] = POPCOUNT_W'(frame_start_i);
-    port_events[PORT_GRANTS] = '0;
-    for (int i = 0; i < N_PORTS; i++) begin
-      port_events[PORT_GRANTS] += POPCOUNT_W'(grant_i[i]);
-    end
-    port_events[PORT_COMMANDS]   = POPCOUNT_W'(command_i);
-    port_events[PORT_ACKS]       = POPCOUNT_W'(ack_i);
+    early_events                    = '0;
+    early_events[CNT_FRAMES]        = EVENT_W'(frame_start_i);
+    early_events[CNT_GRANTS]        = ones(grant_i);
+    early_events[CNT_MATCHINGS]     = EVENT_W'(matching_i);
+    early_events[CNT_MATCHED_PAIRS] = matching_i ? EVENT_W'(matched_pairs_i) : '0;
+    early_events[CNT_RELEASES]      = ones(release_lock_i);
+    early_events[CNT_CAP_EXPIRIES]  = ones(cap_expiry_i);
+    early_events[CNT_CFG_ERRORS]    = EVENT_W'(raise && frame_start_i);
 
-    port_expected[PORT_FRAMES]   = port_model_prev_q[PORT_FRAMES];
-    port_expected[PORT_GRANTS]   = port_model_prev_q[PORT_GRANTS];
-    port_expected[PORT_COMMANDS] = clear_write_qq ? '0 : port_model_prev_q[PORT_COMMANDS];
-    port_expected[PORT_ACKS]     = clear_write_qq ? '0 : port_model_prev_q[PORT_ACKS];
+    late_events                     = '0;
+    late_events[CNT_COMMANDS]       = EVENT_W'(command_i);
+    late_events[CNT_ACKS]           = EVENT_W'(ack_i);
+    late_events[CNT_LATE_MATCHINGS] = EVENT_W'(late_matching_i);
+    late_events[CNT_STALE_GRANTS]   = ones(stale_grant_i);
+    late_events[CNT_UNDERFLOWS]     = ones(underflow_i);
+    late_events[CNT_OVERFLOWS]      = ones(overflow_i);
+    late_events[CNT_BAD_REPORTS]    = ones(bad_report_i);
+    late_events[CNT_LATE_ACKS]      = EVENT_W'(late_ack_i);
+    late_events[CNT_ACK_TIMEOUTS]   = EVENT_W'(ack_timeout_i);
+    late_events[CNT_BAD_ACKS]       = EVENT_W'(bad_ack_i);
+    late_events[CNT_SKIPPED_ACKS]   = EVENT_W'(skipped_acks_i);
+    late_events[CNT_CFG_ERRORS]     = EVENT_W'(raise && !frame_start_i);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      clear_write_q     <= 1'b0;
-      clear_write_qq    <= 1'b0;
-      port_model_q      <= '0;
-      port_model_prev_q <= '0;
+      clear_write_q    <= 1'b0;
+      counter_model_q  <= '0;
+      counter_expected <= '0;
     end else begin
-      clear_write_q     <= clear_write;
-      clear_write_qq    <= clear_write_q;
-      port_model_prev_q <= port_model_q;
-      for (int k = 0; k < PORT_COUNTERS; k++) begin
-        if ((k < PORT_COMMANDS) ? clear_write : clear_write_q) begin
-          port_model_q[k] <= '0;
+      clear_write_q    <= clear_write;
+      counter_expected <= counter_model_q;
+      for (int k = 0; k < COUNTER_COUNT; k++) begin
+        if (clear_write) begin
+          counter_model_q[k] <= '0;
+        end else if (clear_write_q) begin
+          counter_model_q[k] <= counter_model_q[k] + CNT_W'(early_events[k]);
         end else begin
-          port_model_q[k] <= port_model_q[k] + CNT_W'(port_events[k]);
+          counter_model_q[k] <= counter_model_q[k] + CNT_W'(early_events[k]) +
+                                CNT_W'(late_events[k]);
         end
       end
     end
@@ -384,29 +398,18 @@ module rz_regs_checker
   // ---------------------------------------------------------------------------
   // Reference read data
   // ---------------------------------------------------------------------------
-  // Values of the register map, with the ID of release 1.0. Counters other
-  // than the four above depend on unit events and are not predicted here.
-  logic        read_known;
+  // Values of the register map, with the ID of release 1.0
   logic [31:0] read_expected;
   logic        resend_q;
 
   always_comb begin
-    read_known    = 1'b1;
     read_expected = '0;
     if (is_shadow(word)) begin
       read_expected = cfg_field(shadow_model_q, word);
     end else if (is_active(word)) begin
       read_expected = cfg_field(active_model_q, word - WORD_ACTIVE);
-    end else if (word == WORD_COUNTERS + WORD_W'(CNT_FRAMES)) begin
-      read_expected = port_expected[PORT_FRAMES];
-    end else if (word == WORD_COUNTERS + WORD_W'(CNT_GRANTS)) begin
-      read_expected = port_expected[PORT_GRANTS];
-    end else if (word == WORD_COUNTERS + WORD_W'(CNT_COMMANDS)) begin
-      read_expected = port_expected[PORT_COMMANDS];
-    end else if (word == WORD_COUNTERS + WORD_W'(CNT_ACKS)) begin
-      read_expected = port_expected[PORT_ACKS];
     end else if (is_counter(word)) begin
-      read_known = 1'b0;
+      read_expected = counter_expected[word-WORD_COUNTERS];
     end else begin
       unique case (word)
         WORD_ID:         read_expected = 32'h525A_0100;
@@ -456,8 +459,7 @@ module rz_regs_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !access |-> !pslverr_o);
 
   a_read_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_done && read_known |->
-      prdata_o == read_expected);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_done |-> prdata_o == read_expected);
 
   // Writes change only what they address: the shadow set, ERR_IRQ_EN, the
   // W1C bits of ERR_STATUS below and the COMMAND strobes
@@ -513,17 +515,9 @@ module rz_regs_checker
   // ---------------------------------------------------------------------------
   // Section 11.5: after CLEAR_COUNTERS, no event of the write cycle or before
   // is counted, and every later one is
-  a_frames_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frames_i == port_expected[PORT_FRAMES]);
-
-  a_grants_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grants_i == port_expected[PORT_GRANTS]);
-
-  a_commands_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commands_i == port_expected[PORT_COMMANDS]);
-
-  a_acks_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acks_i == port_expected[PORT_ACKS]);
+  for (genvar k = 0; k < COUNTER_COUNT; k++) begin : g_counter
+    a_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) counters_i[k] == counter_expected[k]);
+  end
 
 endmodule
