@@ -282,14 +282,15 @@ module rz_lc_admit_checker
     )));
 
     // Pause
+    // pause_o holds through the settle window
     a_pause_headroom :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-        rst_ni && cfg.class_ctrl[C].lossless && (hrc[p] != '0)
+        rst_ni && !cfg.settle && cfg.class_ctrl[C].lossless && (hrc[p] != '0)
     ) |-> pause_o[p]);
 
     a_pause_lossy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-        cfg.class_ctrl[C].lossless
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        !cfg.settle && !cfg.class_ctrl[C].lossless
     ) |-> !pause_o[p]);
 
     a_pause_rule :

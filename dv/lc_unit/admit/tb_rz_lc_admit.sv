@@ -124,8 +124,6 @@ module tb_rz_lc_admit
   int                        held_cells;
   logic        [  N_PGS-1:0] model_pause;
   logic        [  N_PGS-1:0] pause_last;
-  logic                      adopt_pause;
-  logic                      exact_pause;
   int                        settle_left;
   logic                      write_pending;
   int                        write_cycle;
@@ -245,7 +243,6 @@ module tb_rz_lc_admit
     model_pause  = '0;
     stage1_valid = 1'b0;
     stage2_valid = 1'b0;
-    adopt_pause  = 1'b0;
   endtask
 
   task automatic random_config();
@@ -298,9 +295,7 @@ module tb_rz_lc_admit
       accept = tvalid && tready;
 
       // Pause, one cycle after its state
-      if (adopt_pause) begin
-        model_pause = pause;
-      end else if (pause != model_pause) begin
+      if (pause != model_pause) begin
         error($sformatf(
               "pause %h expected %h, %0d cycles after a write",
               pause,
@@ -312,7 +307,8 @@ module tb_rz_lc_admit
       if (int'(event_bus.pause_rises) != expected_rises) error("pause_rises");
       pause_rise_seen += expected_rises;
       pause_last = pause;
-      for (int p = 0; p < N_PGS; p++) begin
+      // pause_o holds through the settle window
+      for (int p = 0; p < N_PGS && !cfg_bus.settle; p++) begin
         int   c;
         logic min_full;
         logic xoff;
@@ -329,9 +325,6 @@ module tb_rz_lc_admit
         else if (xoff) model_pause[p] = 1'b1;
         else if (xon) model_pause[p] = 1'b0;
       end
-      // R trails a class-table change by a few cycles inside the settle
-      // window, so pause is compared there only with +EXACT_PAUSE
-      adopt_pause = cfg_bus.settle && !exact_pause;
 
       // Registers
       if (int'(pg_bus.shared_used) != shared_used) error("shared_used");
@@ -485,12 +478,10 @@ module tb_rz_lc_admit
       if (held_cells > 0 && $urandom_range(99) < release_rate) release_now <= 1'b1;
     end
     // Configuration write: settle from the access cycle W, values from W + 1
-    cfg_bus.changed <= 1'b0;
     if (settle_left > 0) settle_left--;
     if (write_pending) begin
       random_config();
-      write_cycle = cycle;
-      cfg_bus.changed <= 1'b1;
+      write_cycle   = cycle;
       settle_left   = CFG_SETTLE;
       write_pending = 1'b0;
     end else if (rst_n && $urandom_range(999) < 6) begin
@@ -511,7 +502,6 @@ module tb_rz_lc_admit
     string  seed_name;
     longint hash;
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "admit_mix";
-    exact_pause = $test$plusargs("EXACT_PAUSE");
     hash = 64'hcbf2_9ce4_8422_2325;
     for (int k = 0; k < seed_name.len(); k++) begin
       hash = (hash ^ longint'(seed_name[k])) * 64'h0000_0100_0000_01b3;
@@ -542,7 +532,6 @@ module tb_rz_lc_admit
     end
     free_cells = CELLS;
     cfg_bus.enq_phase = 1'b1;
-    cfg_bus.changed = 1'b0;
     cfg_bus.settle = 1'b0;
     tvalid = 1'b0;
     depart_valid = 1'b0;

@@ -77,7 +77,6 @@ module tb_rz_lc_queue
   assign cfg_bus.enq_phase      = enq_phase;
   assign cfg_bus.enable         = 1'b1;
   assign cfg_bus.shared_size    = CNT_W'(unsigned'(CELLS));
-  assign cfg_bus.changed        = 1'b0;
   assign cfg_bus.settle         = 1'b0;
   assign cfg_bus.class_ctrl     = {N_CLASSES{CLASS_CTRL_RESET}};
   assign cfg_bus.min_cells      = '0;

@@ -81,7 +81,6 @@ module tb_rz_lc_report
   logic enq_phase = 1'b1;
   assign cfg_bus.enq_phase   = enq_phase;
   assign cfg_bus.enable      = 1'b1;
-  assign cfg_bus.changed     = 1'b0;
   assign cfg_bus.settle      = 1'b0;
   assign cfg_bus.class_ctrl  = '0;
   assign cfg_bus.min_cells   = '0;
