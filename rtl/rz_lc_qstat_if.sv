@@ -16,7 +16,7 @@ interface rz_lc_qstat_if #(
   // Queued cells per output
   logic [N_OUTPUTS-1:0][  CNT_W-1:0] count;
 
-  // A new head was installed, or a queue of the output was filled from empty
+  // A dequeue or flush step left its output nonempty (raised in P + 3)
   logic                              head_event;
   logic [ OUTPUT_W-1:0]              head_output;
 

@@ -40,16 +40,51 @@ cd $(REPO_DIR) && for file in $(RTL_LIST) rtl/rz_files.f; do \
 done
 endef
 
-.PHONY: synth synth-units pnr
+.PHONY: synth synth-snapshot synth-units pnr
 
 # -----------------------------------------------------------------------------
-# Synthesis and timing at the slow corner
+# Whole-design timing at the slow corner, over timing models of the units
 # -----------------------------------------------------------------------------
-synth:
-	$(call snapshot,$(SYNTH_DIR)/src)
-	$(FLOW) WORK_HOME=$(SYNTH_DIR) SRC_ROOT=$(SYNTH_DIR)/src N_PORTS=$(N_PORTS) synth
-	RZ_STAGE=synth $(FLOW) WORK_HOME=$(SYNTH_DIR) SRC_ROOT=$(SYNTH_DIR)/src \
-	  N_PORTS=$(N_PORTS) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report
+# The flat netlist of the large build does not fit in memory, so each unit is
+# synthesized on its own, as in synth-units, and OpenSTA writes a Liberty
+# timing model of it. The top is read against empty copies of the units, so
+# its netlist holds only the unit instances and their wiring, and it is timed
+# with the models in place of the units. Every path that crosses a unit
+# boundary is timed there, including those that pass through a unit
+# combinationally.
+TOP_DIR   = $(SYNTH_DIR)_top
+TOP_YOSYS  = read_slang -GN_PORTS=$(N_PORTS) -f $(TOP_DIR)/stubs/stubs.f --top rz_top \
+             --keep-hierarchy; hierarchy -top rz_top; \
+             $(foreach unit,$(UNITS),rename $(unit)$$rz_top.u_$(unit:rz_%=%) $(unit); \
+             chtype -set $(unit) rz_top/u_$(unit:rz_%=%); blackbox $(unit);) \
+             opt_clean; select rz_top; write_verilog -noattr -noexpr -selected $(TOP_DIR)/rz_top.v
+
+# Under make -j the units synthesize side by side. Their netlists are loaded
+# for the models one at a time, because the largest take most of the memory.
+MODEL_LOCK = $(SYNTH_DIR)_units/model.lock
+
+synth-snapshot:
+	$(call snapshot,$(SYNTH_DIR)_units/src)
+
+unit-model-%: synth-snapshot
+	$(FLOW) WORK_HOME=$(SYNTH_DIR)_$* SRC_ROOT=$(SYNTH_DIR)_units/src \
+	  N_PORTS=$(N_PORTS) DESIGN_TOP=$* synth
+	flock $(MODEL_LOCK) $(FLOW) WORK_HOME=$(SYNTH_DIR)_$* SRC_ROOT=$(SYNTH_DIR)_units/src \
+	  N_PORTS=$(N_PORTS) DESIGN_TOP=$* run \
+	  RUN_SCRIPT=$(SYN_DIR)/unit_model.tcl RUN_LOG_NAME_STEM=rz_model
+
+synth: $(addprefix unit-model-,$(UNITS))
+	mkdir -p $(TOP_DIR)
+	cd $(SYNTH_DIR)_units/src && python3 $(SYN_DIR)/unit_stubs.py --files rtl/rz_files.f \
+	  --top rtl/rz_top.sv --out $(TOP_DIR)/stubs $(UNITS)
+	cd $(SYNTH_DIR)_units/src && yosys -q -l $(TOP_DIR)/yosys.log -p '$(TOP_YOSYS)'
+	RZ_LIBS="$(foreach unit,$(UNITS),$(SYNTH_DIR)_$(unit)/results/asap7/$(unit)_n$(N_PORTS)/base/$(unit)_WC.lib)" \
+	RZ_NETLIST=$(TOP_DIR)/rz_top.v RZ_SDC=$(SYN_DIR)/constraints.sdc \
+	RZ_REPORT=$(TOP_DIR)/rz_top_timing.txt \
+	RZ_UNITS="$(foreach unit,$(UNITS),u_$(unit:rz_%=%))" \
+	  sta -no_init -exit $(SYN_DIR)/top_timing.tcl > $(TOP_DIR)/sta.log 2>&1 \
+	  || { tail -20 $(TOP_DIR)/sta.log; exit 1; }
+	cat $(TOP_DIR)/rz_top_timing.txt
 
 # Each unit on its own, for a build too large to synthesize whole. Paths that
 # cross a unit boundary are cut there and see the SDC's I/O budget instead.
