@@ -40,14 +40,28 @@ RUNS := greedy_maximal.main \
         reach.sorter \
         reach.regs
 
+# Line-card manager runs, also part of RUNS
+LC_RUNS := lc_top.cells \
+           lc_top.counts \
+           lc_top.pause
+
+RUNS += $(LC_RUNS)
+
 # Runs that fail on a known issue of the design. They are run and reported,
 # and only a run that cannot finish fails the target.
 KNOWN :=
+LC_KNOWN := lc_top.report
+
+KNOWN += $(LC_KNOWN)
+
+# Runs read back by check
+CHECK_RUNS  ?= $(RUNS)
+CHECK_KNOWN ?= $(KNOWN)
 
 # -----------------------------------------------------------------------------
 # Top level
 # -----------------------------------------------------------------------------
-.PHONY: all runs check clean $(RUNS) $(KNOWN)
+.PHONY: all lc runs check clean $(RUNS) $(KNOWN)
 
 # Under the jobserver of a calling make the runs take its slots
 PARALLEL := $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
@@ -58,6 +72,12 @@ all:
 	@$(MAKE) --no-print-directory check
 
 runs: $(RUNS) $(KNOWN)
+
+# The line-card manager's runs alone
+lc:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(LC_RUNS) $(LC_KNOWN)
+	@$(MAKE) --no-print-directory check CHECK_RUNS="$(LC_RUNS)" CHECK_KNOWN="$(LC_KNOWN)"
 
 # -----------------------------------------------------------------------------
 # One run
@@ -80,14 +100,14 @@ $(RUNS) $(KNOWN):
 check:
 	@failed=0; \
 	printf '%-22s %-8s %s\n' run status seconds | tee $(BUILD)/summary.txt; \
-	for run in $(RUNS); do \
+	for run in $(CHECK_RUNS); do \
 	  rc=$$(cat $(BUILD)/$$run.rc 2>/dev/null || echo none); \
 	  status=$$(cut -d' ' -f1 $(BUILD)/$$run/status 2>/dev/null || echo MISSING); \
 	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/$$run.log | tail -n 1); \
 	  printf '%-22s %-8s %s\n' $$run $$status $$seconds | tee -a $(BUILD)/summary.txt; \
 	  if [ "$$rc" != 0 ] || [ "$$status" != PASS ]; then failed=1; fi; \
 	done; \
-	for run in $(KNOWN); do \
+	for run in $(CHECK_KNOWN); do \
 	  status=$$(cut -d' ' -f1 $(BUILD)/$$run/status 2>/dev/null || echo MISSING); \
 	  seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/$$run.log | tail -n 1); \
 	  printf '%-22s %-8s %s known issue\n' $$run $$status $$seconds | tee -a $(BUILD)/summary.txt; \

@@ -152,8 +152,8 @@ changes of AGE_LIMIT are not covered.
 
 A bounded search of 8 cycles in error_timing once found ERR_STATUS.CFG set
 three cycles after its check. The configuration error now enters the error
-stage at the check, and the task is a full proof. The KNOWN list of the
-Makefile is empty.
+stage at the check, and the task is a full proof. The Makefile lists no known
+issue of the scheduler.
 
 ## 6 Results
 
@@ -164,3 +164,104 @@ The set has not been timed with four jobs since the sorter and register runs
 were added. The three flag_deadline tasks took 32 s to 52 s each when run
 alone, three at a time, and the whole set has not been timed since they were
 added.
+
+## 7 Line-Card Manager
+
+### 7.1 Harness
+
+rz_lc_top_formal instantiates rz_lc_top whole at the formal build
+(N_OUTPUTS = 2, N_CLASSES = 2, N_SOURCES = 2, CELLS = 8) and drives its ports
+only. It keeps a cell model with one state per address (free, queued or held),
+and for a queued cell its queue, its source and its rank, the number of cells
+ahead of it in its queue. The model follows the enqueue commit, the departure
+and the release check inside the block, and the properties compare the
+block's own books with it. Section numbers in this chapter refer to the
+Line-Card Manager Interface Specification.
+
+The harness also asserts invariants that tie the model to the queue table,
+the link RAM, the free list and the pipeline stages: the head and tail of a
+queue hold its first and last rank, every link entry names the next cell and
+its source, every free address appears exactly once among the unused
+addresses, the prefetch registers, the free-list RAM and its reads and writes
+in flight, and every stage works in its own phase. They are checked together
+with the properties.
+
+Every property is also a concurrent assertion in rz_lc_top_checker, which is
+bound into rz_lc_top in every simulation that compiles the line-card
+assertion list. The checker keeps the queue order in one list per queue and
+opens one report obligation per output and cycle, in place of the free
+choices of the harness.
+
+### 7.2 Running
+
+The manager's runs alone are started with
+`make -C dv/formal BUILD=<absolute build folder> lc`, and `make formal` runs
+them with the scheduler's. The verdict rules of section 2 apply, and
+`summary.txt` lists the manager's runs after an `lc` run.
+
+### 7.3 Properties
+
+The properties are listed in the following table. A bounded check holds for
+every trace of the given length from reset, and proves nothing beyond it.
+
+| Run | Property | Mode | Depth | Engine |
+|---|---|---|---|---|
+| lc_top.cells | FREE plus the queue lengths plus the ownership bits set equals CELLS in every cycle. An allocation takes a free address, a departure a queued one and a release check a held one, the ownership bits are the held addresses, and every free address is in the free structure once. A departure takes the cell of rank 0 of its queue, with the source recorded at its enqueue, so cells leave each queue in enqueue order. The response and the descriptor carry the committed address | bounded | 20 | abc bmc3 |
+| lc_top.counts | MINC + SHC + HRC of every priority group equals its queued cells, and SH_USED equals the sum of SHC. MINC, HRC and SH_USED stay at or below MIN, HEADROOM and SHARED_SIZE from one cycle to the next while the limit is the same as in the cycle before, which is the decision cycle. The cell model and its invariants are checked with them | bounded | 20 | abc bmc3 |
+| lc_top.pause | pause_o(pg) is 1 in t + 1 when the class of pg is lossless and HRC > 0 at the start of t, outside the settle window. Through the settle window pause_o keeps its value, and in reset it is 0 | proof | 2 | smtbmc yices |
+| lc_top.report | With m_rep_tready_i high and rep_resync_i low, a difference U(j) - SH(j) at the start of a freely chosen cycle c is covered by accepted count reports of its kind by cycle c + 2 x N_OUTPUTS + 8 (c + 12), unless U(j) - SH(j) loses its sign first. SH(j) and G(j) are kept by the harness from the rules of section 7.2 | bounded | 20 | smtbmc yices |
+
+The limits of lc_top.counts are kept only while the limit is unchanged,
+because a write that lowers MIN, HEADROOM or SHARED_SIZE can leave a count
+above it (section 8.4). The threshold T(c) bounds SHC only at admission, and
+is not checked as a limit.
+
+### 7.4 Assumptions
+
+The assumptions are listed in the following table. Every other input is free,
+including grants for any output in any cycle, releases of any address, report
+backpressure, rep_resync_i, the stamps and configuration and flush writes at
+any time. No assumption on grants was needed.
+
+| Assumption | Source |
+|---|---|
+| Reset is asserted in the first cycle | |
+| An APB access phase follows a setup phase with the same address, direction, data and strobes | AMBA APB4 |
+| slot_start_i is never high in two consecutive cycles. The scheduler spaces boundaries by at least MIN_SLOT_LEN cycles | Ritzville-OCS Interface Specification, section 3.1 |
+
+### 7.5 Results
+
+The results of `make -C dv/formal BUILD=<absolute build folder> JOBS=2 lc`
+on a shared eight-core machine are listed in the following table, with the
+wall time of each run.
+
+| Run | Status | Seconds |
+|---|---|---|
+| lc_top.cells | PASS, bounded at 20 cycles | 205 |
+| lc_top.counts | PASS, bounded at 20 cycles | 259 |
+| lc_top.pause | PASS, proof | 3 |
+| lc_top.report | FAIL at cycle 17, known issue | 10 |
+
+### 7.6 Known issues and limits
+
+lc_top.report fails at cycle 17 and is listed in LC_KNOWN. A cell queued for
+output 1 with SH(1) = 0 stays unreported while a flush of output 1 runs. The
+compute stage of rz_lc_report follows grants, retirements and departures
+after its fetch, but not enqueue commits. An enqueue committed in the fetch
+cycle and a flush step of the same output in the launch cycle make the
+difference look settled, so no count report is launched, and on the second
+visit the output sends its head report instead. With this repeated,
+U(1) - SH(1) = 1 from cycle 4 is not reported by cycle 16. From the code, a
+grant dequeue cannot cause it, because its departure and its retirement
+cancel in the compute stage.
+
+Only lc_top.pause is a full proof. The cell model invariants were written for
+k-induction, but induction runs of lc_top.cells at depths 1, 3 and 4 with
+yices, bitwuzla and boolector did not finish. Two ended at the timeout of
+480 s and the others were stopped after one to five minutes, so lc_top.cells
+and lc_top.counts are bounded. All eight addresses are allocated at the
+earliest in cycle 17, so within 20 cycles at most one released address is
+allocated again, through the prefetch registers. The path of released
+addresses through the free-list RAM is checked only by rz_lc_top_checker in
+simulation. The report bound is checked for 20 cycles, which hold at most one
+bound window after the first enqueue.
