@@ -4,3 +4,4 @@ rtl/assert/rz_lc_queue_checker.sv
 rtl/assert/rz_lc_dequeue_checker.sv
 rtl/assert/rz_lc_report_checker.sv
 rtl/assert/rz_lc_regs_checker.sv
+rtl/assert/rz_lc_top_checker.sv
