@@ -103,7 +103,7 @@ class Test:
 
 
 def read_lists(paths):
-    # A list may hold no test yet; the selection as a whole must hold one
+    # A list may hold no test yet, but the selection as a whole must hold one
     tests = []
     for path in paths:
         with open(path, encoding="utf-8") as handle:

@@ -77,18 +77,22 @@ and a missing one fails the run.
 Under make -j the lint runs, elaborations, simulation builds, test runs, proof
 runs and mutants share the job slots, and the C++ compile of each build takes
 its slots from the same jobserver (except at N = 64, see the known issues).
-Every testbench is built once per size. Each check is a part with its own log
-in `build/parts` and prints one line when it ends. The closing table lists
-every part with its verdict, prints the log of each failed part, and ends with
-a line of the form `N passed, N failed`. A failed part never stops the others,
-and any failed or missing part fails the run.
+Every testbench is built once per size. The N = 64 build and its runs are the
+longest chain, so they start first, in a make of their own that takes its
+slots from the same jobserver. The N = 64 build splits its functions at 1,000
+statements (Verilator --output-split-cfuncs) and compiles them at -O1. Each
+check is a part with its own log in `build/parts` and prints one line when it
+ends. The closing table lists every part with its verdict, prints the log of
+each failed part, and ends with a line of the form `N passed, N failed`. A
+failed part never stops the others, and any failed or missing part fails the
+run.
 
 | Target | What it does |
 |---|---|
-| make lint | Verilator -Wall and slang on the large, small and formal builds, with and without checkers |
-| make elab | Yosys elaboration of the small and formal builds: no latch, combinational loop, undriven or multiply driven net (make elab-large: the large build, before a release) |
+| make lint | Verilator -Wall and slang on the large, small and formal builds of the scheduler and of the line-card manager, with and without checkers |
+| make elab | Yosys elaboration of the small and formal builds of both blocks: no latch, combinational loop, undriven or multiply driven net (make elab-large: the scheduler's large build, before a release) |
 | make test | Header check, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
-| make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions |
+| make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions, for the scheduler (coverage-merge) and the line-card manager (coverage-lc) apart |
 | make formal | SymbiYosys proofs at N = 4 |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows (also alone as make mutant-proofs) |
 | make ci | lint, elab, test, coverage, formal and mutants |
@@ -96,6 +100,15 @@ and any failed or missing part fails the run.
 | make synth | OpenROAD flow synthesis and timing of the large build (make synth-units: unit by unit) |
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
+
+Under two job slots (taskset -c 0,1) on a clean clone of commit 4580b47 with
+an empty HOME, on a machine shared with other builds, the N = 64 build took 31
+minutes, 7 of them in Verilator, and its six runs took 34 s to 392 s each. The
+N = 64 chain ended 49 minutes after the start. The whole run under two slots
+has not been timed to its end (see the known issues). Every run stays far
+below the runner's wall-clock limit of 30 minutes per run, which only guards
+against a hung simulator. The testbench's cycle watchdog is the limit of a
+test.
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -140,7 +153,7 @@ otherwise.
 | Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 1,214 s and 16.1 GB peak |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +400.6 ps (rz_reconfig_seq, from inputs). See the table below |
-| CI | .ci/run | This release on a clean clone with an empty HOME: 70 minutes with six job slots, while the N = 4 layout ran on the same eight cores. Every part passed except test-runs, in which the two greedy N = 64 target runs exceeded the runner's limit of 30 minutes per run under that load. Both passed when run again with the layout alone beside them, in 23 and 21 minutes, and their figures above come from those runs. The previous release candidate's clean-clone run took 38 minutes with eight slots |
+| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit 4580b47 with an empty HOME, on a machine shared with other builds (load average 18 on eight cores at the start). The N = 64 build took 31 minutes and its runs 34 s (err_stale_grant), 145 s (target_iter_latency), 337 s (target_iter_throughput, target_async_rematch), 358 s (target_greedy_throughput) and 392 s (target_greedy_latency), every one passed with the figures above, and the N = 64 chain ended 49 minutes after the start. The rest of that run was not timed to its end, and no eight-slot run of this configuration has been timed. The previous release candidate's clean-clone run, with the N = 64 build at -O0, took 38 minutes with eight slots |
 
 ## Timing at N = 64
 
@@ -225,13 +238,14 @@ None is listed at present. No known issue corrupts data or hangs the block.
   unit (design review D15). They are timed only in the N = 4 layout, and no
   multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- CI is over the half-hour aim: 38 minutes on a clean clone with eight slots
-  for the previous release candidate, and 70 minutes for this release with six
-  slots beside a layout. The greedy N = 64 target runs take 21 to 23 minutes
-  alone, close to the runner's limit of 30 minutes per run, and exceeded it
-  when the machine was shared. An N = 64 build compiles with at most four
-  jobs of its own outside the job slots, and no two N = 64 builds run
-  together.
+- The time of a whole CI run with this configuration is not measured, on two
+  slots or on eight. Under two slots on a shared machine the N = 64 chain took
+  49 minutes. The other parts (the large-build lint, the proofs, the mutant
+  table with a build per row, the N = 16 tests and the line-card manager's
+  parts) share the same two slots, so the 120-minute limit on two cores and
+  the half-hour aim on eight are not shown. An N = 64 build compiles with at
+  most four jobs of its own outside the job slots, and no two N = 64 builds
+  run together.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
