@@ -34,7 +34,7 @@ List                   Contents                                            Targe
 =====================  ==================================================  =============
 unit_tests.txt         Unit testbenches at N = 16 and N = 4                make test
 top_tests.txt          Top-level tests at N = 16 and N = 64                make test
-long_tests.txt         Unit testbenches and top flag_deadline at N = 64    make test-long
+long_tests.txt         Unit testbenches and two top tests at N = 64        make test-long
 =====================  ==================================================  =============
 
 2 Features and Tests
@@ -104,8 +104,8 @@ only at N = 64, which is not instrumented (section 4.1).
        every top test)
      - c_async_release, c_async_kept_connection
    * - Partial reconfiguration, command backpressure and tag window
-     - Unit seq_all; top fabric_not_ready
-     - c_partial_command, c_cmd_stalled
+     - Unit seq_all; top fabric_not_ready, and top window_full at N = 64
+     - c_partial_command, c_cmd_stalled, c_cmd_window_full
    * - Acknowledgments late, lost, skipped or with a wrong tag, and resend
      - Unit seq_all; top ack_late, ack_lost_resend, ack_wrong_tag
      - c_late_ack, c_ack_timeout, c_skipped_acks, c_bad_ack, c_resend
@@ -176,11 +176,17 @@ may change to refill its backlog.
 
 The cover points are cover properties in the checkers, sampled on the rising
 clock edge outside reset. Each must be hit at least once by the tests of
-make test. They are listed in the following table. A full window of 64
-outstanding commands has no cover point: once a resend retires the window
-(Interface Specification, section 10.4), every outstanding command holds
-ports of its own busy, so the window can fill only at N = 64, which is not
-instrumented. The sequencer's unit testbench reports it at 64 ports.
+make test, except c_cmd_window_full.
+
+A resend retires the window (Interface Specification, section 10.4), so every
+outstanding command holds ports of its own busy and a full window of 64
+commands forms only when every input waits on its own command. The point
+c_cmd_window_full is therefore elaborated only in builds of at least 64 ports.
+Those builds are not instrumented, so the top test window_full checks the
+full window itself from the fabric command channel. It fails unless exactly 64
+commands were outstanding at its peak, with at least one slot boundary passed
+in that state, and it fails on a 65th outstanding command. The cover points
+are listed in the following table.
 
 =========================  =================  =======================================================
 Cover point                Checker of         Hit when
@@ -209,6 +215,7 @@ c_async_release            rz_async_engine    A lock is released
 c_async_cap_expiry         rz_async_engine    A lock ends at the service cap
 c_async_kept_connection    rz_async_engine    A connection is kept without a lock
 c_cmd_stalled              rz_reconfig_seq    A fabric command is held with ready low
+c_cmd_window_full          rz_reconfig_seq    64 commands are outstanding (N = 64 builds only)
 c_partial_command          rz_reconfig_seq    A command changes some inputs, not all
 c_all_granted              rz_reconfig_seq    Every input is granted in one slot
 c_late_matching            rz_reconfig_seq    A late-matching event

@@ -13,6 +13,10 @@ package rz_tb_seq_test_pkg;
   // Tag window of the fabric command channel
   localparam int WINDOW_SIZE = 64;
 
+  // Full-window test: delay of the first acknowledgment and cells per VOQ
+  localparam int FILL_SLOTS = 5 * WINDOW_SIZE;
+  localparam int FILL_CELLS = 4;
+
   class rz_tb_seq_test extends rz_tb_flag_test;
 
     function new(virtual rz_tb_if vif, int n_ports, string test_name, string seed_name,
@@ -29,6 +33,7 @@ package rz_tb_seq_test_pkg;
         "ack_timeout_count":      test_ack_timeout_count();
         "late_ack_superseded":    test_late_ack_superseded();
         "ack_timeout_same_cycle": test_ack_timeout_same_cycle();
+        "window_full":            test_window_full();
         default:                  super.run_test();
       endcase
     endtask
@@ -481,6 +486,173 @@ package rz_tb_seq_test_pkg;
         );
       fabric_in_time(0);
       wait_fabric_quiet();
+      finish_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Full command window and its recovery
+    // -------------------------------------------------------------------------
+    // Each outstanding command keeps its own ports busy, so the window holds
+    // 64 commands only when every input waits on one of its own. In
+    // asynchronous mode one input at a time gets a nonempty VOQ (i, i) and
+    // locks, so each command carries exactly one input. The first command is
+    // acknowledged FILL_SLOTS boundaries after its acceptance and the others
+    // directly behind it, in order. L and ACK_TIMEOUT are set above that delay
+    // so that every acknowledgment is in time and no timeout is raised.
+
+    longint window_commands_base;
+    longint window_acks_base;
+    int     window_peak;
+    int     window_full_boundaries;
+    longint window_full_first;
+
+    // Commands accepted and not yet acknowledged, as seen on the channel
+    function int window_outstanding();
+      return int'((shared.commands_since_reset - window_commands_base) -
+                  (longint'(shared.valid_acks) - window_acks_base));
+    endfunction
+
+    // With ready held high a 65th presented command is accepted at once and
+    // shows as 65 outstanding
+    task window_cycle();
+      int outstanding;
+      next_cycle();
+      outstanding = window_outstanding();
+      if (outstanding > WINDOW_SIZE)
+        $fatal(1, "window_full: %0d commands outstanding in cycle %0d", outstanding, now());
+      if (outstanding > window_peak) window_peak = outstanding;
+      if (outstanding == WINDOW_SIZE && window_full_first < 0) window_full_first = now();
+      if (outstanding == WINDOW_SIZE && vif.slot_start === 1'b1) window_full_boundaries++;
+    endtask
+
+    task test_window_full();
+      cfg_t   cfg;
+      longint accepted_before;
+      longint first_accept;
+      longint last_accept;
+      longint limit;
+      longint acks_done;
+      int     in_count;
+      int     out_count;
+      if (n_ports != WINDOW_SIZE)
+        $fatal(1, "window_full needs %0d ports, the build has %0d", WINDOW_SIZE, n_ports);
+      bring_up();
+      stop_traffic();
+      cfg = small_config(MODE_ASYNC, WEIGHT_LENGTH);
+      cfg.ack_timeout = 16'(FILL_SLOTS + 16);
+      program_config(cfg);
+      enable_scheduler(MODE_ASYNC, WEIGHT_LENGTH);
+      cfg.enable = 1'b1;
+
+      // The long guard goes in once enabled, so that the enable waits for a
+      // short frame. FRAME_LEN is written ahead of GUARD_LEN.
+      cfg.frame_len = 16'(FILL_SLOTS + 8);
+      cfg.guard_len = 16'(FILL_SLOTS + 4);
+      write_shadows(cfg);
+      wait_frame();
+      wait_slots(1);
+      if (int'(shared.active_cfg.guard_len) != FILL_SLOTS + 4)
+        $fatal(1, "window_full: GUARD_LEN %0d not applied", FILL_SLOTS + 4);
+      wait_fabric_quiet();
+
+      window_commands_base = shared.commands_since_reset;
+      window_acks_base = longint'(shared.valid_acks);
+      window_peak = 0;
+      window_full_boundaries = 0;
+      window_full_first = -1;
+
+      // Fill, one input per command
+      set_ack_plan(FILL_SLOTS, 2);
+      first_accept = -1;
+      for (int i = 0; i < n_ports; i++) begin
+        accepted_before = shared.commands_since_reset;
+        preload(i, i, FILL_CELLS);
+        limit = now() + 8 * longint'(shared.active_cfg.slot_len);
+        while (shared.commands_since_reset == accepted_before) begin
+          window_cycle();
+          if (now() > limit) $fatal(1, "window_full: no command for input %0d", i);
+        end
+        if (shared.commands_since_reset != accepted_before + 1)
+          $fatal(1, "window_full: input %0d brought more than one command", i);
+        if (first_accept < 0) begin
+          first_accept = shared.last_accept_cycle;
+          set_ack_plan(0, 2);
+        end
+        in_count  = 0;
+        out_count = 0;
+        for (int p = 0; p < n_ports; p++) begin
+          in_count += int'(shared.last_in_mask[p]);
+          out_count += int'(shared.last_out_mask[p]);
+        end
+        if (in_count != 1 || out_count != 1 || !shared.last_in_mask[i] || !shared.last_out_mask[i])
+          $fatal(
+              1,
+              "window_full: command for input %0d masks %0d inputs and %0d outputs",
+              i,
+              in_count,
+              out_count
+          );
+        if (shared.valid_acks != window_acks_base)
+          $fatal(1, "window_full: acknowledgment before the window was full");
+      end
+      last_accept = shared.last_accept_cycle;
+      result("window_fill_cycles", $sformatf("%0d", last_accept - first_accept));
+      if (window_outstanding() != WINDOW_SIZE)
+        $fatal(1, "window_full: %0d commands outstanding after the fill", window_outstanding());
+
+      // Full window held until the first acknowledgment, then drained in order
+      limit = first_accept + longint'(FILL_SLOTS + 16) * longint'(shared.active_cfg.slot_len);
+      while (longint'(shared.valid_acks) - window_acks_base < WINDOW_SIZE) begin
+        window_cycle();
+        if (now() > limit)
+          $fatal(
+              1,
+              "window_full: %0d of %0d commands acknowledged by cycle %0d",
+              longint'(shared.valid_acks) - window_acks_base,
+              WINDOW_SIZE,
+              limit
+          );
+      end
+      acks_done = now();
+      figure("window_full_peak_outstanding", $sformatf("%0d", window_peak));
+      figure("window_full_boundaries", $sformatf("%0d", window_full_boundaries));
+      result("window_full_first_cycle", $sformatf("%0d", window_full_first));
+      result("window_acks_done_cycle", $sformatf("%0d", acks_done));
+      if (window_peak != WINDOW_SIZE)
+        $fatal(1, "window_full: peak of %0d commands outstanding", window_peak);
+      if (window_full_boundaries == 0)
+        $fatal(1, "window_full: no slot boundary passed with the window full");
+      if (shared.commands_since_reset - window_commands_base != WINDOW_SIZE)
+        $fatal(
+            1,
+            "window_full: %0d commands while the window drained",
+            shared.commands_since_reset - window_commands_base
+        );
+
+      // Every input leaves the busy state after its guard and drains its VOQ
+      limit = last_accept + longint'(cfg.guard_len + 16) * longint'(shared.active_cfg.slot_len);
+      for (int i = 0; i < n_ports; i++) begin
+        while (shared.grants_per_input[i] < FILL_CELLS) begin
+          window_cycle();
+          if (now() > limit)
+            $fatal(
+                1,
+                "window_full: input %0d granted %0d of %0d cells after recovery",
+                i,
+                shared.grants_per_input[i],
+                FILL_CELLS
+            );
+        end
+      end
+      figure("window_recovery_cycles", $sformatf("%0d", now() - acks_done));
+
+      // A new lock after recovery is commanded and acknowledged in time
+      accepted_before = shared.commands_since_reset;
+      preload(0, 1, FILL_CELLS);
+      preload(1, 0, FILL_CELLS);
+      wait_command(accepted_before, 8, "window_full: command after recovery");
+      wait_fabric_quiet();
+      check_status("window_full recovery");
       finish_run();
     endtask
 

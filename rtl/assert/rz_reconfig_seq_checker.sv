@@ -520,6 +520,14 @@ module rz_reconfig_seq_checker
   c_cmd_stalled :
   cover property (fab_cmd_valid_o && !fab_cmd_ready_i);
 
+  // Every outstanding command holds ports of its own busy, so the window can
+  // fill only when there are as many inputs as tags. Smaller builds leave the
+  // point out rather than carry one that can never be hit.
+  if (N_PORTS >= int'(TAG_SPACE)) begin : g_window_full
+    c_cmd_window_full :
+    cover property (outstanding == TAG_SPACE);
+  end
+
   c_partial_command :
   cover property (partial_command);
 
