@@ -43,6 +43,11 @@ module rz_lc_report
   localparam int N_GROUPS = (N_CLASSES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int N_PADDED = N_GROUPS * GROUP_SIZE;
   localparam int COUNT_MAX = (1 << REP_COUNT_W) - 1;
+  localparam int AGE_W = 3;
+
+  // A head report may carry stamps read up to four cycles before it rises
+  localparam logic [AGE_W-1:0] AGE_LOAD = AGE_W'(2);
+  localparam logic [AGE_W-1:0] AGE_LAST = AGE_W'(3);
 
   typedef logic [OUTPUT_W-1:0] output_t;
   typedef logic [CNT_W-1:0] count_t;
@@ -116,17 +121,14 @@ module rz_lc_report
   assign grant_taken             = grant.push && !grant.full;
   assign events.unexpected_grant = grant_valid_i && !grant_expected;
 
-  // Change of Q - G and the shadow decrement seen by one output this cycle
-  function automatic step_t diff_step(input output_t index);
+  // Change of G seen by one output this cycle
+  function automatic step_t pending_step(input output_t index);
     step_t step;
     step = '0;
-    if (depart.retire && depart.retire_output == index) begin
+    if (grant_taken && grant_port_i == index) begin
       step = step + step_t'(1);
     end
-    if (grant_taken && grant_port_i == index) begin
-      step = step - step_t'(1);
-    end
-    if (depart.valid && depart.out_index == index) begin
+    if (depart.retire && depart.retire_output == index) begin
       step = step - step_t'(1);
     end
     return step;
@@ -134,10 +136,6 @@ module rz_lc_report
 
   function automatic logic granted(input output_t index);
     return grant_valid_i && grant_port_i == index;
-  endfunction
-
-  function automatic logic departed(input output_t index);
-    return depart.valid && depart.out_index == index;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -170,67 +168,90 @@ module rz_lc_report
   // Pipeline registers
   // ---------------------------------------------------------------------------
   // Pick stage
-  logic                       pick_valid_q;
-  output_t                    pick_output_q;
-  output_t                    pointer_q;
+  logic                   pick_valid_q;
+  output_t                pick_output_q;
+  output_t                pointer_q;
 
   // Fetch stage
-  logic                       fetch_valid_q;
-  output_t                    fetch_output_q;
-  count_t                     fetch_count_q;
-  logic        [  PEND_W-1:0] fetch_pending_q;
-  count_t                     fetch_shadow_q;
-  step_t                      fetch_step_q;
-  logic                       fetch_decrement_q;
-  logic                       fetch_departed_q;
-  head_t       [N_PADDED-1:0] fetch_head_q;
+  logic                   fetch_valid_q;
+  output_t                fetch_output_q;
+  logic    [  PEND_W-1:0] fetch_pending_q;
+  count_t                 fetch_shadow_q;
+
+  // Stamps read in the previous cycle
+  head_t   [N_PADDED-1:0] stamp_q;
+  output_t                stamp_output_q;
+  logic                   stamp_fresh_q;
 
   // Compute stage
-  logic                       calc_valid_q;
-  output_t                    calc_output_q;
-  diff_t                      calc_diff_q;
-  count_t                     calc_shadow_q;
-  diff_t                      calc_excess_q;
-  diff_t                      calc_deficit_q;
-  logic                       calc_departed_q;
-  head_t       [N_GROUPS-1:0] calc_head_q;
+  logic                   calc_valid_q;
+  output_t                calc_output_q;
+  diff_t                  calc_pending_q;
+  count_t                 calc_shadow_q;
+  diff_t                  calc_base_q;
+  head_t   [N_GROUPS-1:0] calc_head_q;
+  logic                   calc_head_fresh_q;
+  logic    [   AGE_W-1:0] calc_head_age_q;
 
-  // Departure of the previous cycle, for the head window
-  logic                       depart_valid_q;
-  output_t                    depart_output_q;
+  // Head marks, one cycle after the dequeue commit
+  logic                   mark_valid_q;
+  output_t                mark_output_q;
+  logic                   head_launch_q;
+  output_t                head_launch_output_q;
+  logic                   head_covered_q;
+
+  // The new head of a dequeued queue is installed in the cycle after the
+  // commit, so stamps read up to that cycle no longer count for a head report.
+  function automatic logic marking(input output_t index);
+    return mark_valid_q && mark_output_q == index;
+  endfunction
+
+  // A head rising in the cycle after a commit covers that commit too, so a
+  // commit in the launch cycle holds the head back and marks it again.
+  function automatic logic departing(input output_t index);
+    return depart.valid && depart.out_index == index;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Launch decision
   // ---------------------------------------------------------------------------
-  step_t                      calc_step;
-  logic                       calc_decrement;
-  logic signed [  DIFF_W-1:0] calc_change;
-  diff_t                      diff_next;
-  count_t                     shadow_next;
-  diff_t                      excess_next;
-  diff_t                      deficit_next;
-  logic                       launch_arrival;
-  logic                       launch_discard;
-  count_t                     launch_count;
-  head_t                      launch_head;
-  logic                       launch_head_owed;
-  logic                       calc_launch;
-  logic                       calc_drop;
-  logic                       calc_free;
-  logic                       l2_block;
+  step_t  calc_pending_step;
+  logic   calc_decrement;
+  diff_t  pending_next;
+  diff_t  base_next;
+  diff_t  queue_next;
+  diff_t  diff_next;
+  count_t shadow_next;
+  diff_t  excess_next;
+  count_t deficit_next;
+  logic   launch_arrival;
+  logic   launch_discard;
+  count_t launch_count;
+  head_t  launch_head;
+  logic   launch_head_owed;
+  logic   launch_head_usable;
+  logic   calc_launch;
+  logic   calc_drop;
+  logic   calc_head_clear;
+  logic   calc_free;
+  logic   l2_block;
 
   always_comb begin
-    calc_step      = diff_step(calc_output_q);
+    // Q is read live, so only an enqueue committed in this cycle is missed
+    calc_pending_step = pending_step(calc_output_q);
     calc_decrement = granted(calc_output_q) && calc_shadow_q != '0;
-    calc_change    = DIFF_W'(calc_step) + DIFF_W'(signed'({1'b0, calc_decrement}));
-    diff_next      = calc_diff_q + DIFF_W'(calc_step);
-    shadow_next    = calc_shadow_q - CNT_W'(calc_decrement);
-    excess_next    = calc_excess_q + calc_change;
-    deficit_next   = calc_deficit_q - calc_change;
+    pending_next = calc_pending_q + DIFF_W'(calc_pending_step);
+    shadow_next = calc_shadow_q - CNT_W'(calc_decrement);
+    base_next = calc_base_q + DIFF_W'(calc_pending_step) - DIFF_W'(signed'({1'b0, calc_decrement}));
+    queue_next = DIFF_W'(qstat.count[calc_output_q]) -
+        DIFF_W'(signed'({1'b0, departing(calc_output_q)}));
+    diff_next = queue_next - pending_next;
+    excess_next = queue_next - base_next;
+    deficit_next = CNT_W'(base_next - queue_next);
 
     launch_arrival = 1'b0;
     launch_discard = 1'b0;
-    launch_count   = '0;
+    launch_count = '0;
     if (diff_next < 0) begin
       launch_discard = shadow_next != '0;
       launch_count   = shadow_next;
@@ -239,7 +260,7 @@ module rz_lc_report
       launch_count   = CNT_W'(excess_next);
     end else if (excess_next < 0) begin
       launch_discard = 1'b1;
-      launch_count   = CNT_W'(deficit_next);
+      launch_count   = deficit_next;
     end
 
     launch_head = calc_head_q[0];
@@ -247,20 +268,29 @@ module rz_lc_report
       launch_head = older_head(launch_head, calc_head_q[g]);
     end
     launch_head_owed = head_owed_q[calc_output_q];
+    launch_head_usable = calc_head_fresh_q && !marking(calc_output_q) &&
+        !departing(calc_output_q) && calc_head_age_q <= AGE_LAST;
   end
 
   // A discard launched in B + 1 would rise in B + 2 without the grant of the
   // serve in B + 1, so it waits one cycle and takes that grant in.
   assign l2_block = slot_start_q;
 
+  // Count before head. A head whose stamps predate a newer dequeue is dropped
+  // and picked again on a later visit.
   always_comb begin
-    calc_launch = 1'b0;
-    calc_drop   = 1'b0;
+    calc_launch     = 1'b0;
+    calc_drop       = 1'b0;
+    calc_head_clear = 1'b0;
     if (calc_valid_q && !resync_busy) begin
       if (launch_arrival || launch_discard) begin
         calc_launch = report_free && !(launch_discard && l2_block);
-      end else if (launch_head_owed && launch_head.valid) begin
-        calc_launch = report_free;
+      end else if (launch_head_owed && launch_head_usable && launch_head.valid) begin
+        calc_launch     = report_free;
+        calc_head_clear = report_free;
+      end else if (launch_head_owed && launch_head_usable) begin
+        calc_drop       = 1'b1;
+        calc_head_clear = 1'b1;
       end else begin
         calc_drop = 1'b1;
       end
@@ -275,6 +305,7 @@ module rz_lc_report
   logic    [N_OUTPUTS-1:0] busy;
   logic    [N_OUTPUTS-1:0] candidate;
   logic    [N_OUTPUTS-1:0] candidate_upper;
+  logic                    fetch_ready;
   logic                    fetch_free;
   logic                    pick_free;
   logic                    pick_found;
@@ -284,8 +315,9 @@ module rz_lc_report
   logic                    any_found;
   output_t                 any_output;
 
-  assign fetch_free = !fetch_valid_q || calc_free;
-  assign pick_free  = !pick_valid_q || fetch_free;
+  assign fetch_ready = stamp_output_q == fetch_output_q;
+  assign fetch_free  = !fetch_valid_q || (calc_free && fetch_ready);
+  assign pick_free   = !pick_valid_q || fetch_free;
 
   always_comb begin
     busy = '0;
@@ -344,45 +376,64 @@ module rz_lc_report
   // ---------------------------------------------------------------------------
   // Fetch
   // ---------------------------------------------------------------------------
-  // A held fetch stage reads its output again every cycle, so its values
-  // never age while the compute stage waits.
-  output_t fetch_index;
+  // The stamp port is steered by registers only. It reads the picked output,
+  // or the fetch stage's own output when its last read served another one,
+  // or the compute stage's output while the report register is full. The
+  // fetch stage moves on only with stamps of its own output.
+  output_t stamp_index;
+  logic    stamp_refresh;
+  logic    stamp_again;
 
-  assign fetch_index        = fetch_free ? pick_output_q : fetch_output_q;
-  assign qstat.stamp_output = fetch_index;
+  assign stamp_refresh = calc_valid_q && !report_free;
+  assign stamp_again = fetch_valid_q && !fetch_ready;
+  assign stamp_index = stamp_refresh ? calc_output_q : stamp_again ? fetch_output_q : pick_output_q;
+  assign qstat.stamp_output = stamp_index;
+
+  // Counts of the start of the next cycle, held ones follow this cycle's changes
+  logic   [PEND_W-1:0] pick_pending;
+  count_t              pick_shadow;
+  logic   [PEND_W-1:0] held_pending;
+  count_t              held_shadow;
+
+  always_comb begin
+    pick_pending = pending_q[pick_output_q] + PEND_W'(pending_step(pick_output_q));
+    pick_shadow  = shadow_granted[pick_output_q];
+    held_pending = fetch_pending_q + PEND_W'(pending_step(fetch_output_q));
+    held_shadow  = fetch_shadow_q - CNT_W'(granted(fetch_output_q) && fetch_shadow_q != '0);
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      fetch_valid_q     <= 1'b0;
-      fetch_output_q    <= '0;
-      fetch_count_q     <= '0;
-      fetch_pending_q   <= '0;
-      fetch_shadow_q    <= '0;
-      fetch_step_q      <= '0;
-      fetch_decrement_q <= 1'b0;
-      fetch_departed_q  <= 1'b0;
-      fetch_head_q      <= '0;
+      fetch_valid_q   <= 1'b0;
+      fetch_output_q  <= '0;
+      fetch_pending_q <= '0;
+      fetch_shadow_q  <= '0;
+      stamp_q         <= '0;
+      stamp_output_q  <= '0;
+      stamp_fresh_q   <= 1'b0;
     end else begin
       if (resync_busy) begin
         fetch_valid_q <= 1'b0;
       end else if (fetch_free) begin
         fetch_valid_q <= pick_valid_q;
       end
-      fetch_output_q <= fetch_index;
-      fetch_count_q <= qstat.count[fetch_index];
-      fetch_pending_q <= pending_q[fetch_index];
-      fetch_shadow_q <= shadow_q[fetch_index];
-      fetch_step_q <= diff_step(fetch_index);
-      fetch_decrement_q <= granted(fetch_index);
-      fetch_departed_q <= departed(
-          fetch_index
-      ) || (depart_valid_q && depart_output_q == fetch_index);
+      if (fetch_free) begin
+        fetch_output_q  <= pick_output_q;
+        fetch_pending_q <= pick_pending;
+        fetch_shadow_q  <= pick_shadow;
+      end else begin
+        fetch_pending_q <= held_pending;
+        fetch_shadow_q  <= held_shadow;
+      end
+
+      stamp_output_q <= stamp_index;
+      stamp_fresh_q  <= !marking(stamp_index);
       for (int c = 0; c < N_PADDED; c++) begin
         if (c < N_CLASSES) begin
-          fetch_head_q[c].valid <= qstat.stamp_nonempty[c];
-          fetch_head_q[c].stamp <= qstat.stamp_class[c];
+          stamp_q[c].valid <= qstat.stamp_nonempty[c];
+          stamp_q[c].stamp <= qstat.stamp_class[c];
         end else begin
-          fetch_head_q[c] <= '0;
+          stamp_q[c] <= '0;
         end
       end
     end
@@ -391,58 +442,63 @@ module rz_lc_report
   // ---------------------------------------------------------------------------
   // Compute
   // ---------------------------------------------------------------------------
-  step_t                 load_step;
-  logic   [         1:0] load_decrements;
-  diff_t                 load_diff;
+  diff_t                 load_pending;
   count_t                load_shadow;
   head_t  [N_GROUPS-1:0] load_head;
   head_t                 pair_low;
   head_t                 pair_high;
+  logic                  calc_load;
+  logic                  head_refresh;
 
   always_comb begin
-    load_step       = fetch_step_q + diff_step(fetch_output_q);
-    load_decrements = 2'(fetch_decrement_q) + 2'(granted(fetch_output_q));
-    load_diff       = DIFF_W'(fetch_count_q) - DIFF_W'(fetch_pending_q) + DIFF_W'(load_step);
-    if (fetch_shadow_q > CNT_W'(load_decrements)) begin
-      load_shadow = fetch_shadow_q - CNT_W'(load_decrements);
-    end else begin
-      load_shadow = '0;
-    end
+    load_pending = DIFF_W'(held_pending);
+    load_shadow  = held_shadow;
     for (int g = 0; g < N_GROUPS; g++) begin
-      pair_low     = older_head(fetch_head_q[GROUP_SIZE*g], fetch_head_q[GROUP_SIZE*g+1]);
-      pair_high    = older_head(fetch_head_q[GROUP_SIZE*g+2], fetch_head_q[GROUP_SIZE*g+3]);
+      pair_low     = older_head(stamp_q[GROUP_SIZE*g], stamp_q[GROUP_SIZE*g+1]);
+      pair_high    = older_head(stamp_q[GROUP_SIZE*g+2], stamp_q[GROUP_SIZE*g+3]);
       load_head[g] = older_head(pair_low, pair_high);
     end
   end
 
+  assign calc_load    = calc_free && fetch_valid_q && fetch_ready;
+  assign head_refresh = !calc_free && stamp_output_q == calc_output_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      calc_valid_q    <= 1'b0;
-      calc_output_q   <= '0;
-      calc_diff_q     <= '0;
-      calc_shadow_q   <= '0;
-      calc_excess_q   <= '0;
-      calc_deficit_q  <= '0;
-      calc_departed_q <= 1'b0;
-      calc_head_q     <= '0;
+      calc_valid_q      <= 1'b0;
+      calc_output_q     <= '0;
+      calc_pending_q    <= '0;
+      calc_shadow_q     <= '0;
+      calc_base_q       <= '0;
+      calc_head_q       <= '0;
+      calc_head_fresh_q <= 1'b0;
+      calc_head_age_q   <= '0;
     end else if (resync_busy) begin
       calc_valid_q <= 1'b0;
     end else if (calc_free) begin
-      calc_valid_q    <= fetch_valid_q;
-      calc_output_q   <= fetch_output_q;
-      calc_diff_q     <= load_diff;
-      calc_shadow_q   <= load_shadow;
-      calc_excess_q   <= load_diff - DIFF_W'(load_shadow);
-      calc_deficit_q  <= DIFF_W'(load_shadow) - load_diff;
-      calc_departed_q <= fetch_departed_q || departed(fetch_output_q);
-      calc_head_q     <= load_head;
+      calc_valid_q      <= calc_load;
+      calc_output_q     <= fetch_output_q;
+      calc_pending_q    <= load_pending;
+      calc_shadow_q     <= load_shadow;
+      calc_base_q       <= load_pending + DIFF_W'(load_shadow);
+      calc_head_q       <= load_head;
+      calc_head_fresh_q <= stamp_fresh_q && !marking(fetch_output_q);
+      calc_head_age_q   <= AGE_LOAD;
     end else begin
       // Held: follow this cycle's grants and departures
-      calc_diff_q     <= diff_next;
-      calc_shadow_q   <= shadow_next;
-      calc_excess_q   <= excess_next;
-      calc_deficit_q  <= deficit_next;
-      calc_departed_q <= calc_departed_q || departed(calc_output_q);
+      calc_pending_q <= pending_next;
+      calc_shadow_q  <= shadow_next;
+      calc_base_q    <= base_next;
+      if (head_refresh) begin
+        calc_head_q       <= load_head;
+        calc_head_fresh_q <= stamp_fresh_q && !marking(calc_output_q);
+        calc_head_age_q   <= AGE_LOAD;
+      end else begin
+        calc_head_fresh_q <= calc_head_fresh_q && !marking(calc_output_q);
+        if (calc_head_age_q <= AGE_LAST) begin
+          calc_head_age_q <= calc_head_age_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -465,18 +521,26 @@ module rz_lc_report
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      report_valid_q  <= 1'b0;
-      report_q        <= '0;
-      report_output_q <= '0;
-      report_count_q  <= '0;
-      resync_sent_q   <= 1'b0;
-      slot_start_q    <= 1'b0;
-      depart_valid_q  <= 1'b0;
-      depart_output_q <= '0;
+      report_valid_q       <= 1'b0;
+      report_q             <= '0;
+      report_output_q      <= '0;
+      report_count_q       <= '0;
+      resync_sent_q        <= 1'b0;
+      slot_start_q         <= 1'b0;
+      mark_valid_q         <= 1'b0;
+      mark_output_q        <= '0;
+      head_launch_q        <= 1'b0;
+      head_launch_output_q <= '0;
+      head_covered_q       <= 1'b0;
     end else begin
-      slot_start_q    <= slot_start_i;
-      depart_valid_q  <= depart.valid;
-      depart_output_q <= depart.out_index;
+      slot_start_q         <= slot_start_i;
+      mark_valid_q         <= depart.valid;
+      mark_output_q        <= depart.out_index;
+
+      // A head that rises in the cycle of a commit of its output covers it
+      head_launch_q        <= calc_launch && calc_head_clear;
+      head_launch_output_q <= calc_output_q;
+      head_covered_q       <= head_launch_q && departing(head_launch_output_q);
 
       if (!rep_resync_i) begin
         resync_sent_q <= 1'b0;
@@ -504,16 +568,6 @@ module rz_lc_report
   // ---------------------------------------------------------------------------
   // Shadow, pending grants, head owed and work
   // ---------------------------------------------------------------------------
-  logic [N_OUTPUTS-1:0] head_clear;
-
-  always_comb begin
-    head_clear = '0;
-    if (calc_valid_q && !calc_departed_q && (calc_launch || calc_drop) &&
-        !launch_arrival && !launch_discard) begin
-      head_clear[calc_output_q] = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       shadow_q    <= '0;
@@ -541,11 +595,15 @@ module rz_lc_report
         pending_q[j] <= pending_q[j] + PEND_W'(grant_taken && grant_port_i == output_t'(j)) -
                         PEND_W'(depart.retire && depart.retire_output == output_t'(j));
 
-        if (departed(output_t'(j))) begin
+        // Owed after a commit that left the output nonempty, dropped once
+        // the output is empty, because the scheduler stamps a refill itself
+        if (qstat.head_event && qstat.head_output == output_t'(j) && !head_covered_q) begin
           head_owed_q[j] <= 1'b1;
         end else if (resync_accept) begin
           head_owed_q[j] <= qstat.count[j] != '0;
-        end else if (head_clear[j]) begin
+        end else if (calc_head_clear && calc_output_q == output_t'(j)) begin
+          head_owed_q[j] <= 1'b0;
+        end else if (qstat.count[j] == '0) begin
           head_owed_q[j] <= 1'b0;
         end
 
@@ -563,8 +621,6 @@ module rz_lc_report
     depart.source,
     depart.addr,
     depart.stale,
-    qstat.head_event,
-    qstat.head_output,
     N_SOURCES
   };
 

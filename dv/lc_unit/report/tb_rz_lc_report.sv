@@ -18,6 +18,7 @@ module tb_rz_lc_report
   localparam int TRAFFIC_CYCLES = 20000;
   localparam int DRAIN_CYCLES = 8 * N_OUTPUTS + 200;
   localparam int WATCHDOG = 60000;
+  localparam int HEAD_WINDOW = 5;
 
   // ---------------------------------------------------------------------------
   // Clock, buses and DUT
@@ -113,8 +114,10 @@ module tb_rz_lc_report
   for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_counts
     assign qstat_bus.count[j] = CNT_W'(queued[j]);
   end
-  assign qstat_bus.head_event  = 1'b0;
-  assign qstat_bus.head_output = '0;
+  logic                head_event = 1'b0;
+  logic [OUTPUT_W-1:0] head_event_output = '0;
+  assign qstat_bus.head_event  = head_event;
+  assign qstat_bus.head_output = head_event_output;
   assign grant_bus.full        = grant_full;
 
   logic                depart_valid = 1'b0;
@@ -187,6 +190,10 @@ module tb_rz_lc_report
   int                 l1_checks = 0;
   int                 l2_serve_flushes = 0;
   int                 rises_at_b2 = 0;
+  int                 head_window          [N_OUTPUTS] [HEAD_WINDOW];
+  logic               head_owed            [N_OUTPUTS];
+  int                 install_output = -1;
+  int                 install_class = -1;
 
   function automatic int unreported(input int out);
     int value;
@@ -240,6 +247,11 @@ module tb_rz_lc_report
     serve_out   = -1;
 
     if (rst_n) begin
+      // Oldest head stamp at the start of this cycle, -1 for an empty output
+      for (int j = 0; j < N_OUTPUTS; j++) begin
+        head_window[j][cycle%HEAD_WINDOW] = oldest_stamp(j);
+      end
+
       // Report channel rules
       if (prev_valid && !prev_ready && (!rep_tvalid || rep_tdata != prev_data)) begin
         fail("report changed while waiting");
@@ -250,6 +262,29 @@ module tb_rz_lc_report
       if (fresh && report.kind == REP_DISCARD && slot_cycle == 2) begin
         rises_at_b2++;
         fail("discard report presented two cycles after a slot start");
+      end
+
+      // Head reports: one per owed mark, stamp from the last five cycle starts
+      if (fresh && report.kind == REP_HEAD && !sched_resync && int'(report.port) < N_OUTPUTS) begin
+        int   out;
+        logic in_window;
+        out = int'(report.port);
+        in_window = 1'b0;
+        for (int k = 0; k < HEAD_WINDOW; k++) begin
+          if (head_window[out][k] == int'(report.value)) in_window = 1'b1;
+        end
+        if (!head_owed[out]) begin
+          fail($sformatf("head report for output %0d that is not owed", out));
+        end
+        if (!in_window) begin
+          fail($sformatf(
+               "head of output %0d is %0d, not a head stamp of the last %0d cycles",
+               out,
+               report.value,
+               HEAD_WINDOW
+               ));
+        end
+        head_owed[out] = 1'b0;
       end
 
       // Stale-grant margin: serves while a discard waits
@@ -352,15 +387,29 @@ module tb_rz_lc_report
       // Grant FIFO push, departures and retirement (end of this cycle)
       pop_now = !enq_phase && fifo.size() != 0 && pop_stall == 0;
       if (depart_valid) begin
+        // Take the oldest head, so that every departure moves the reported stamp
         int cls;
         cls = -1;
         for (int c = 0; c < N_CLASSES; c++) begin
-          if (cls < 0 && cells[depart_output][c].size() != 0) cls = c;
+          if (cells[depart_output][c].size() != 0 && (cls < 0 || stamp_older(
+                  cells[depart_output][c][0], cells[depart_output][cls][0]
+              ))) begin
+            cls = c;
+          end
         end
         void'(cells[depart_output][cls].pop_front());
         queued[depart_output]--;
         last_depart[depart_output] = cycle;
+        head_owed[depart_output] = 1'b1;
+        install_output = int'(depart_output);
+        install_class = cls;
+      end else begin
+        install_output = -1;
+        install_class  = -1;
       end
+      // Head event in the cycle after a commit that leaves its output nonempty
+      head_event        <= depart_valid && queued[depart_output] != 0;
+      head_event_output <= depart_output;
       if (retire) inflight[retire_output]--;
       if (pop_now) begin
         commit_t entry;
@@ -409,7 +458,10 @@ module tb_rz_lc_report
         end
       end
 
-      if (accept && sched_resync && report.kind == REP_RESYNC) sched_resync = 1'b0;
+      if (accept && sched_resync && report.kind == REP_RESYNC) begin
+        sched_resync = 1'b0;
+        for (int j = 0; j < N_OUTPUTS; j++) head_owed[j] = head_owed[j] || queued[j] != 0;
+      end
       prev_valid = rep_tvalid;
       prev_ready = rep_tready;
       prev_data  = rep_tdata;
@@ -484,7 +536,10 @@ module tb_rz_lc_report
     for (int j = 0; j < N_OUTPUTS; j++) begin
       for (int c = 0; c < N_CLASSES; c++) begin
         head_nonempty[j][c] <= cells[j][c].size() != 0;
-        head_stamp[j][c]    <= cells[j][c].size() != 0 ? STAMP_W'(cells[j][c][0]) : '0;
+        // The new head of a dequeued queue is installed one cycle after the commit
+        if (j != install_output || c != install_class) begin
+          head_stamp[j][c] <= cells[j][c].size() != 0 ? STAMP_W'(cells[j][c][0]) : '0;
+        end
       end
     end
   end
@@ -545,6 +600,8 @@ module tb_rz_lc_report
       last_depart[j]  = -100;
       mismatch_age[j] = 0;
       grant_next[j]   = 1'b0;
+      head_owed[j]    = 1'b0;
+      for (int k = 0; k < HEAD_WINDOW; k++) head_window[j][k] = -2;
       for (int c = 0; c < N_CLASSES; c++) begin
         head_stamp[j][c]    = '0;
         head_nonempty[j][c] = 1'b0;
