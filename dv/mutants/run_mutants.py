@@ -9,7 +9,11 @@ watchdog counts). A build error or a wall-clock time-out is no kill. A
 surviving mutant fails the run unless it is waived with a reason.
 
 Under make, --makefile writes one rule per row, --one runs a row and keeps its
-outcome beside the row's folder, and --report reads the outcomes back."""
+outcome beside the row's folder, and --report reads the outcomes back.
+
+Only rows of the units named in the units file are written as rules, run and
+reported. A unit is named there once every row of its own is killed or waived.
+Rows of other units stay in the table, and the report counts them by unit."""
 
 import argparse
 import concurrent.futures as futures
@@ -22,12 +26,20 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 COPY_DIRS = ["rtl", "dv", "sw", "syn"]
 RUN_TIMEOUT_S = 1800
+LIST_FILES = {"unit": "unit_tests.txt", "top": "top_tests.txt", "lc": "lc_tests.txt"}
 OUTCOME_FILE = "outcome"
+UNITS_FILE = os.path.join(ROOT, "dv/mutants/ci_units.txt")
 
 
 def read_table(path):
     with open(path, encoding="utf-8", newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def read_units(path):
+    with open(path, encoding="utf-8") as handle:
+        units = [line.split("#", 1)[0].strip() for line in handle]
+    return {unit for unit in units if unit}
 
 
 def read_waivers(path):
@@ -72,7 +84,7 @@ def run_one(row, build_root):
     if not apply_row(row, work):
         return row, "line gone"
 
-    list_file = "unit_tests.txt" if row["test"].startswith("unit:") else "top_tests.txt"
+    list_file = LIST_FILES[row["test"].split(":", 1)[0]]
     cmd = [sys.executable, os.path.join(work, "dv/scripts/run_tests.py"),
            "--build", os.path.join(work, "build"), "--jobs", "2",
            "--list", os.path.join(work, "dv/tests/cases", list_file), "--only", row["test"]]
@@ -137,6 +149,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv/mutants/waivers.tsv"))
+    parser.add_argument("--units", default=UNITS_FILE, help="units whose rows are run")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     step = parser.add_mutually_exclusive_group()
@@ -152,6 +165,21 @@ def main():
     if not rows:
         print("run_mutants: the table is empty")
         return 1
+
+    # A single row runs whatever its unit, so that rows can be tried before joining
+    if not args.one:
+        units = read_units(args.units)
+        left_out = {}
+        for row in rows:
+            if row["unit"] not in units:
+                left_out[row["unit"]] = left_out.get(row["unit"], 0) + 1
+        rows = [row for row in rows if row["unit"] in units]
+        if not args.makefile:
+            for unit, count in sorted(left_out.items()):
+                print(f"not in CI: {count} rows of unit {unit}")
+        if not rows:
+            print("run_mutants: no row of a listed unit")
+            return 1
     if args.makefile:
         write_makefile(args.makefile, rows)
         return 0
