@@ -154,7 +154,7 @@ lc_build_f    = rtl/rz_lc_$(patsubst %-checkers,%,$1).f
 
 lint-verilator-lc-%:
 	$(call part,$@,$(VERILATOR) --lint-only -Wall -f $(call lc_build_f,$*) \
-	  $(call lc_checkers_f,$*) rtl/lint/waivers.vlt --top-module rz_lc_top)
+	  $(call lc_checkers_f,$*) rtl/lint/lc_waivers.vlt --top-module rz_lc_top)
 
 lint-slang-lc-%:
 	$(call part,$@,slang --error-limit=50 -Werror -f $(call lc_build_f,$*) \
@@ -178,12 +178,10 @@ elab-%:
 	$(call part,$@,yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(SLANG_UNROLL) \
 	  -f rtl/rz_$*.f --top rz_top; script syn/elab_checks.ys")
 
-# The check script names its top rz_top, so the manager's top is renamed to
-# that before the script runs
 elab-lc-%:
 	@mkdir -p $(BUILD)/elab
 	$(call part,$@,yosys -q -l $(BUILD)/elab/lc-$*.log -p "read_slang $(SLANG_UNROLL) \
-	  -f rtl/rz_lc_$*.f --top rz_lc_top; rename rz_lc_top rz_top; script syn/elab_checks.ys")
+	  -f rtl/rz_lc_$*.f --top rz_lc_top; script syn/elab_checks.ys")
 
 # -----------------------------------------------------------------------------
 # Tests and coverage
