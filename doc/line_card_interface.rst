@@ -508,18 +508,17 @@ error. An arrival report can rise in B + 2.
 7.4 Head reports
 ----------------
 
-A head report for output j is owed after every dequeue or flush step of one
-of its queues. The owed bit is marked at the dequeue commit in P + 2, so the
-report can rise from P + 3. Its VALUE is the oldest stamp among
+A head report for output j is owed after every dequeue or flush step that
+leaves the output nonempty. The owed bit is marked in the cycle after the
+dequeue commit, so the report can rise from P + 4. Its VALUE is the oldest stamp among
 the head cells of the nonempty class queues of output j at the start of some
 cycle from t - 4 to t, where t is the cycle in which tvalid rises. Stamp a is
 older than stamp b when (b - a) modulo 2^17 is between 1 and 2^16 - 1. When
 the head stamps of one output in such a cycle do not lie within 2^16 - 1 slots
 of each other, VALUE can be any of them. When output j is empty in the
 cycle in which its head report is built, up to 4 cycles before it would rise,
-the owed head report is cleared and none is sent. A cell that refills the
-output before that cycle is reported with its own stamp. An enqueue to an empty output owes no head report,
-because the scheduler stamps the arrival itself.
+the owed head report is cleared and none is sent. An enqueue to an empty
+output owes no head report, because the scheduler stamps the arrival itself.
 
 7.5 Report selection and bound
 ------------------------------
@@ -806,9 +805,10 @@ says that the order is free.
    * - Flush write in a cycle in which FLUSH_BUSY reads 1
      - Refused, configuration error.
    * - Dequeue that empties output j and head report owed for j
-     - The owed head report is cleared, none is sent.
+     - The owed head report is cleared when it is built while j is empty, and
+       none is sent.
    * - Dequeue or flush step in P + 2 that leaves output j nonempty
-     - A head report is owed from P + 3, with the value of section 7.4.
+     - A head report is owed from P + 4, with the value of section 7.4.
    * - Resync report owed or valid and a count or head report owed
      - The count or head report waits until the cycle after the resync
        report is accepted.
