@@ -240,20 +240,15 @@ wall time of each run.
 | lc_top.cells | PASS, bounded at 20 cycles | 205 |
 | lc_top.counts | PASS, bounded at 20 cycles | 259 |
 | lc_top.pause | PASS, proof | 3 |
-| lc_top.report | FAIL at cycle 17, known issue | 10 |
+| lc_top.report | PASS, bounded at 20 cycles | 10 |
 
 ### 7.6 Known issues and limits
 
-lc_top.report fails at cycle 17 and is listed in LC_KNOWN. A cell queued for
-output 1 with SH(1) = 0 stays unreported while a flush of output 1 runs. The
-compute stage of rz_lc_report follows grants, retirements and departures
-after its fetch, but not enqueue commits. An enqueue committed in the fetch
-cycle and a flush step of the same output in the launch cycle make the
-difference look settled, so no count report is launched, and on the second
-visit the output sends its head report instead. With this repeated,
-U(1) - SH(1) = 1 from cycle 4 is not reported by cycle 16. From the code, a
-grant dequeue cannot cause it, because its departure and its retirement
-cancel in the compute stage.
+lc_top.report first failed at cycle 17. A cell queued for output 1 with
+SH(1) = 0 stayed unreported while a flush of output 1 ran, because the compute
+stage of rz_lc_report followed grants, retirements and departures after its
+fetch but not enqueue commits (design review M5). The compute stage now reads
+the queue count live, and the run passes to its depth of 20 cycles.
 
 Only lc_top.pause is a full proof. The cell model invariants were written for
 k-induction, but induction runs of lc_top.cells at depths 1, 3 and 4 with
