@@ -347,3 +347,378 @@ make mutants also runs the equivalence proofs of the waived mutant rows (make
 mutant-proofs). Row 14 is decided equivalent by a SymbiYosys miter of the
 sorter against its mutant copy from reset, and the eqy run beside it is
 reported.
+
+6 Line-Card VOQ Manager
+=======================
+
+6.1 Environment
+---------------
+
+The line-card VOQ manager (rz_lc_top) is simulated in Verilator and proved
+with SymbiYosys. Every simulation of the manager, unit, top and system alike,
+binds its seven checkers (rz_lc_admit, rz_lc_buffer, rz_lc_queue,
+rz_lc_dequeue, rz_lc_report, rz_lc_regs and rz_lc_top) with their assertions
+on. Its tests are listed in lc_tests.txt and run under make test on the small
+build (16 outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2,
+2, 2 and 8). Every test runs on a fixed seed with a readable name. Section
+numbers in this section refer to the Line-Card VOQ Manager Interface
+Specification.
+
+The unit testbenches drive rz_lc_queue, rz_lc_report, rz_lc_admit,
+rz_lc_buffer and rz_lc_regs through their interfaces and compare each with a
+cycle model of their own. rz_lc_dequeue has no unit testbench and is
+exercised through the top testbench only.
+
+The top testbench drives the flat ports of rz_lc_top. Its datapath model
+sends cells from the sources, sees pause_o PAUSE_DELAY cycles late (4 unless
+a test sets it), keeps every queue in order, checks each response and
+descriptor against it, and releases every dequeued address after a random
+delay. Its scheduler model keeps the scheduler's occupancy from the reports,
+grants from it on a slot time of its own and applies the scheduler's report
+rules. It also times every change of the queued cells less the waiting grants
+to the first count report of its output that rises after it. At the end of a
+test the block is drained, and every counter, FREE_CELLS, SHARED_USED and a
+sample of the queue lengths and group counts is read back and compared. A
+test fails on a lossless drop, unless it allows one, and on a count change
+that was never reported.
+
+Each top test writes a trace of the ports, and the reference model's trace
+check replays its stimulus (resets, slot times, enqueue requests, grants,
+releases, register accesses, report handshakes and resync). It predicts every
+enqueue response, descriptor, register read, pause_o, irq_o and s_enq_tready_o
+value cycle by cycle. Reports are not predicted one by one, because the
+cycle in which a report rises is left to the implementation. Each count
+report is checked against the range of section 7.3 from U(j) and SH(j) at
+the start of its rising cycle, and each head report against the head stamps
+of the five cycle starts up to its rise (section 7.4). Every report is also
+checked against the scheduler's count, the discard timing of section 7.3, the
+report bound of section 7.5 and the resync rules of section 7.6. A top test
+passes only when both the simulation and the trace check pass. The unit
+testbenches and the system tests have no trace check.
+
+The system tests system_greedy and system_async (unit_tests.txt) connect the
+scheduler at N = 4 to four managers of 2 classes, 2 sources and 64 cells,
+with line-card and fabric models, and reset both blocks together. Each runs
+8000 slots of uniform load 0.8, 4000 slots of incast at load 1.2 to one
+output and 8000 slots of load 1.1 with a 30 % hotspot, then drains. The
+manager build of these tests is none of the three builds of section 1.1.
+
+6.2 Tests
+---------
+
+The manager's tests are listed in the following table. A row names every
+seed that lc_tests.txt or unit_tests.txt runs for the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Test
+     - Build and seeds
+     - Covers
+   * - enq_basic
+     - Small, amber_fox
+     - 60 cells of a random mix with no grants. Admission, FREE_CELLS,
+       QUEUE_LENGTH of the filled queues, and arrival reports that add up to
+       60 cells
+   * - deq_basic
+     - Small, amber_fox
+     - Cells dequeued by grants with the highest class strict and weights 1
+       to 8. Strict selection and weighted round robin (section 5.3)
+   * - same_queue_append_dequeue
+     - Small, amber_fox
+     - A cell appended 0 to 7 cycles after the grant of the queue's only
+       cell, 16 times (section 10)
+   * - back_to_back_one_queue
+     - Small, amber_fox
+     - A backlog of 200 cells on one queue, then 600 more enqueued while it is
+       granted in every 2-cycle slot
+   * - fill_and_grant_consecutive
+     - Small, amber_fox
+     - A cell of the strict class enqueued 0 to 7 cycles after a grant of its
+       output, 24 times, so that selection meets enqueue commits
+   * - flush_race
+     - Small, amber_fox
+     - Flush of one queue with a grant and an arrival 0 to 5 cycles after the
+       write, 16 times. Cells committed after the write stay (section 5.4)
+   * - flush_output
+     - Small, amber_fox
+     - Flush of a whole output holding 48 cells while arrivals to it go on,
+       a second flush refused while FLUSH_BUSY reads 1, and an unchanged
+       neighbouring output
+   * - report_pending_grant
+     - Small, amber_fox
+     - Single cells granted at light load. Arrival reports equal admissions,
+       with no discard report and no stale grant (section 7.2)
+   * - report_discard_timing
+     - Small, amber_fox
+     - A flush at every offset within a 16-cycle slot while its output is
+       granted. No discard rises in B + 2 and the scheduler sees no underflow
+       (section 7.3)
+   * - report_bound
+     - Small, amber_fox
+     - Load of 30 % on every output, then 100 % on half of them, with tready
+       always high. The longest time from a count change to its report
+       (section 7.5)
+   * - reservation_lowered
+     - Small, amber_fox
+     - MIN of every class and the shared pool lowered under full load with
+       slow releases, class 3 lossless. No lossless drop (sections 4.4 and
+       4.6)
+   * - pause_empty_pg
+     - Small, amber_fox
+     - SHARED_SIZE 0 with MIN and HEADROOM 64, and ALPHA 1/128 with lossy
+       classes holding the shared pool. No pause_o bit stays set for three
+       cycles on an empty group with a minimum (section 4.6)
+   * - min_headroom_lowered
+     - Small, amber_fox
+     - MIN and HEADROOM of a lossless class with XON_DELTA 4, and MIN of every
+       other class, lowered under full load (sections 4.2 and 8.4)
+   * - lossless_no_drop
+     - Small, short_pause, medium_pause and long_pause (PAUSE_DELAY 2, 16 and
+       64)
+     - Every source sends to one output in two lossless classes and one
+       lossy class, with HEADROOM (PAUSE_DELAY + 13) / 2 + 2 cells. No
+       lossless drop, and at least one pause_o rise
+   * - lossy_settle
+     - Small, amber_fox
+     - One lossy group fills a shared pool of 1000 cells at ALPHA codes 4, 7,
+       8 and 10, and its PG_SHARED is read back
+   * - throughput
+     - Small, amber_fox
+     - Enqueue and dequeue rates over 4000 cycles on one queue and on a
+       random mix, and the longest grant-to-descriptor time
+   * - release_errors
+     - Small, amber_fox
+     - Six corrupted and six repeated releases under traffic. RELEASE_ERRORS,
+       its ERR_STATUS bit and irq_o
+   * - unexpected_grant
+     - Small, amber_fox
+     - Grants while SH(j) = 0, for an empty output and for cells not yet
+       reported. No descriptor, counter, bit and irq_o set and cleared
+   * - grant_overflow
+     - Small, amber_fox
+     - A burst of 12 grants to one output. GRANT_OVERFLOWS against a model of
+       the 4-entry grant FIFO
+   * - disabled_drop
+     - Small, amber_fox
+     - DISABLED drops while CTRL.ENABLE is 0, before and after it is set
+   * - regs_access
+     - Small, amber_fox
+     - Reset values, pslverr on unmapped and read-only addresses, byte
+       strobes and field widths, refused configuration writes, ERR_STATUS
+       and irq_o, and COMMAND.CLEAR_COUNTERS
+   * - reset_mid_traffic
+     - Small, amber_fox
+     - Reset under 60 % load with tready low 10 % of the time, resync after
+       it, and a second resync requested later (sections 7.6 and 9)
+   * - reset_first_access
+     - Small, amber_fox
+     - An enqueue, a release and an APB write in the first cycle after reset
+       (section 9)
+   * - random_traffic
+     - Small, amber_fox, cobalt_heron and quiet_river
+     - Random class table, slot length, tready rate and release delay, and
+       eight phases of random load, each ending with a flush, a resync, an
+       ENABLE toggle, a new slot length, a new tready rate or a class rewrite
+   * - queue_hazards
+     - Small, base
+     - Unit rz_lc_queue, directed cases: enqueue in the first cycle, append
+       to a queue whose only cell is dequeued, back-to-back cells, fill and
+       grant in consecutive phases, an output emptied and refilled, reset
+       with cells queued
+   * - queue_random_few, queue_random_many
+     - Small, harbor_light and granite_ridge
+     - Unit rz_lc_queue, random enqueues and dequeues on 3 queues and on
+       every queue against the unit's model
+   * - report_random
+     - Small, amber
+     - Unit rz_lc_report against a scheduler model, 30 % enqueues, 3 %
+       flush steps and tready low 20 % of the time. Count ranges, head
+       reports owed and within the five-cycle stamp window, the stale-grant
+       margin and the report bound (a difference left for 2 x N_OUTPUTS + 10
+       cycles fails)
+   * - report_light
+     - Small, birch
+     - Unit rz_lc_report as report_random at 4 % enqueues
+   * - report_l1, report_l2
+     - Small, amber
+     - Unit rz_lc_report, design review rows L1 (grant pops held back for 40
+       cycles at a time) and L2 (flush steps in serve cycles)
+   * - report_resync
+     - Small, birch
+     - Unit rz_lc_report under repeated resync requests
+   * - report_backpressure
+     - Small, amber
+     - Unit rz_lc_report with tready low 70 % of the time
+   * - admit_unit
+     - Small, admit_mix. Formal, lossless_squeeze
+     - Unit rz_lc_admit against a cycle model of section 4 with random class
+       tables and traffic: decisions, region counts, R, pause_o, tready and
+       the settle window
+   * - buffer_all
+     - Small, first_light and river_bend. Formal, first_light
+     - Unit rz_lc_buffer: allocation order, a full drain, release checks that
+       meet the dequeue of their address, a starved free list, a random mix
+       and reset
+   * - regs_all
+     - Small and formal, first_light
+     - Unit rz_lc_regs: reset values, unmapped addresses, every register
+       written and read, refusals, the settle window sampled from W - 1 to
+       W + 9, counters and their clear, errors and irq_o, flush commands and
+       random accesses
+   * - system_greedy, system_async
+     - N = 4 with four managers, copper_tide and slate_harbor
+     - Scheduler in greedy or asynchronous mode with four managers. Every
+       admitted cell delivered in order within its queue, each descriptor at
+       most 5 cycles after its grant and in its slot, count reports within
+       the range of section 7.3, no discard beyond the scheduler's count, no
+       error in either block, every cell free at the end, at least one
+       pause_o rise and one lossy drop
+
+6.3 Targets
+-----------
+
+The targets of the manager are those of the Line-Card VOQ Manager Interface
+Specification, section 11. Each is listed in the following table with the
+check that measures it in make test, or with the target that would.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Item
+     - Target
+     - Measured by
+   * - Clock
+     - 425 MHz on ASAP7 at the slow corner, large build synthesized and timed
+       whole
+     - make synth-lc. No test measures it
+   * - Enqueue
+     - One request every second cycle, sustained, with any queue mix
+       including one queue
+     - throughput: enq_rate_one_queue and enq_rate_mix must each reach 0.999
+       requests per two cycles. back_to_back_one_queue
+   * - Dequeue
+     - One grant every second cycle, sustained, descriptor at most 6 cycles
+       after the grant
+     - throughput: deq_rate_one_queue must reach 0.999 and deq_latency_max
+       must not exceed 6 cycles. deq_rate_mix is printed and not checked
+   * - Reports
+     - Every count change reported within 2 x N_OUTPUTS + 8 cycles while
+       m_rep_tready_i is high
+     - report_bound: report_latency_max must not exceed 40 cycles in the
+       small build. a_report_bound of rz_lc_top_checker and the trace check
+       in every top test
+   * - Lossless
+     - No lossless drop when HEADROOM covers the source's pause response,
+       with every source sending to one output
+     - lossless_no_drop at response delays of 2, 16 and 64 cycles
+   * - Lossy
+     - One congested priority group alone settles within one cell of
+       ALPHA / (1 + ALPHA) of the free shared pool
+     - lossy_settle at ALPHA codes 4, 7, 8 and 10
+   * - Integrity
+     - Every admitted cell dequeued exactly once, in order within its queue,
+       and every address released once
+     - The datapath model and the trace check of every top test,
+       a_cells_conserved and a_fifo_order of rz_lc_top_checker, the
+       delivery order of the system tests, and lc_top.cells to 20 cycles
+
+6.4 Cover Points
+----------------
+
+The cover properties of the manager's checkers are listed in the following
+table. rz_lc_buffer_checker and rz_lc_regs_checker define none. make coverage
+merges the data of the manager's tests in lc_tests.txt apart from the
+scheduler's, and the manager must reach 90 % line and branch coverage and
+hit every cover property, as in section 4.2. The system tests are not counted
+for the manager.
+
+=========================  ==============  ========================================================
+Cover point                Checker of      Hit when
+=========================  ==============  ========================================================
+c_admit_min                rz_lc_admit     A MINC count changes
+c_admit_headroom           rz_lc_admit     An HRC count changes
+c_drop_headroom_full       rz_lc_admit     A response with reason HEADROOM_FULL
+c_drop_shared_limit        rz_lc_admit     A response with reason SHARED_LIMIT
+c_pause_rise               rz_lc_admit     A pause_o bit rises
+c_reserve_refused          rz_lc_admit     FREE <= R while SH_USED is below SHARED_SIZE
+c_refill_after_last_cell   rz_lc_queue     An enqueue to the queue whose last cell was just dequeued
+c_append_after_dequeue     rz_lc_queue     An enqueue to a queue just dequeued and not emptied
+c_fifo_full                rz_lc_dequeue   The grant FIFO is full
+c_overflow                 rz_lc_dequeue   A grant FIFO overflow
+c_stale_grant              rz_lc_dequeue   A stale grant
+c_grant_during_flush       rz_lc_dequeue   A grant dequeue while a flush runs
+c_flush_step               rz_lc_dequeue   A flush step dequeues a cell
+c_discard                  rz_lc_report    A discard report rises
+c_head                     rz_lc_report    A head report rises
+c_resync                   rz_lc_report    A resync report is accepted
+c_back_to_back             rz_lc_report    Reports are accepted in two consecutive cycles
+c_pause_headroom           rz_lc_top       A pause_o bit is set outside the settle window
+c_buffer_full              rz_lc_top       FREE is 0
+=========================  ==============  ========================================================
+
+6.5 Proofs
+----------
+
+The manager's SymbiYosys runs work on rz_lc_top whole at the formal build,
+through its ports only, and are run by make formal. They are listed in the
+following table. A bounded run holds for every trace of its length from reset
+and proves nothing beyond it. The harness, its cell model and its assumptions
+are described in the Formal Proofs notes, section 7.
+
+=============  =======================================================  ==============  =====
+Run            Property                                                 Mode            Depth
+=============  =======================================================  ==============  =====
+lc_top.cells   Cell conservation, the free structure, ownership bits    Bounded, BMC    20
+               and FIFO order within each queue
+lc_top.counts  Group counts equal queued cells, SH_USED, and the        Bounded, BMC    20
+               limits MIN, HEADROOM and SHARED_SIZE while unchanged
+lc_top.pause   pause_o follows HRC outside the settle window and keeps  k-induction     2
+               its value through it
+lc_top.report  The report bound of section 7.5                          Bounded, BMC    20
+=============  =======================================================  ==============  =====
+
+lc_top.report is listed as a known issue of the formal Makefile. It is run
+and reported, and fails the target only when it ends without a verdict. The
+result recorded in the Formal Proofs notes is a failure at cycle 17 from the
+fault of design review row M5, and it was recorded before that fix. No result
+of the run after the fix is recorded.
+
+6.6 Limits
+----------
+
+The following points of the manager are not verified.
+
+* No test simulates the large build. The small and formal builds are
+  simulated, and the system tests use managers of 4 outputs, 2 classes and
+  64 cells.
+* Cell conservation, FIFO order and the group counts are proved only to 20
+  cycles from reset. Within 20 cycles at most one released address is
+  allocated again, so the path of released addresses through the free-list
+  RAM is checked by rz_lc_top_checker in simulation only. Only lc_top.pause is
+  a full proof.
+* The report bound has no passing proof on record (section 6.5). In
+  simulation, a_count_reported_in_bound of rz_lc_report_checker and the trace
+  check restart an output's wait at each accepted count report for it, so
+  they bound the time between count reports while a difference lasts.
+  a_report_bound of rz_lc_top_checker keeps one obligation for each cycle of
+  difference, as section 7.5 states the bound.
+* No timing figure is given. make synth-lc and make pnr-lc exist, and no
+  result of either is recorded in this plan.
+* No coverage figure of the manager is recorded in this plan.
+* The dequeue rate on a random mix is measured and not checked.
+* Head reports have no bound (section 7.5). The trace check fails a head
+  report that was never sent only when it was owed for more than twice the
+  report bound at the end of a quiet trace.
+* A head report that rises in the cycle of a dequeue commit of its output
+  stands for that commit, and the commit owes no further head report. Its
+  stamps are read before the commit, so it can carry the stamp of the cell
+  that the commit removes, and the scheduler then keeps that stamp until the
+  next dequeue of the output. This was found by reading the report unit. The
+  stamp window of section 7.4 allows the value, and no test or check fails
+  on it.
+* The mutant rows of the manager's units are drawn and have not been run,
+  and none of the manager's units is in the list of units whose rows run in
+  CI.
