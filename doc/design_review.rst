@@ -445,6 +445,10 @@ admission and class-selection paths, with no fault found. The findings are
 listed in the following table with the test that covers each. Section numbers
 refer to the Line-Card VOQ Manager Interface Specification.
 
+Rows from M1 on are faults found while the manager was integrated with its
+testbenches, its proofs and the scheduler. They had no separate review, and
+severity is rated as in section 2.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 30 17
@@ -518,3 +522,84 @@ refer to the Line-Card VOQ Manager Interface Specification.
        queue's remaining count, one count per class queue when a whole
        output is flushed (section 5.4).
      - lc top test flush_race
+   * - M1
+     - MIN or HEADROOM lowered by a class-table write under traffic. The
+       reservation total R is summed by a pipelined adder tree and follows a
+       class-table change five cycles late in the large and small builds, so
+       pause_o could be set or cleared from a stale R just after the write.
+     - Medium
+     - The settle window is decoded from the setup phase of the write, so it
+       holds s_enq_tready_o low from the access cycle W to W + 8 after every
+       class-table or SHARED_SIZE write, applied or refused. No request is
+       accepted in it, and pause_o keeps its value through it (sections 4.1,
+       4.6 and 8.4).
+     - lc top tests reservation_lowered and min_headroom_lowered; unit tests
+       admit_unit in the small and formal builds and regs_all; proof
+       lc_top.pause
+   * - M2
+     - A descriptor committed just before a reset appeared on m_deq_* in the
+       first reset cycle, and a waiting report held m_rep_tvalid_o high in
+       the same cycle, because both valids came straight from registers that
+       the reset clears only at the end of that cycle.
+     - Medium
+     - m_deq_valid_o and m_rep_tvalid_o are also gated by rst_ni (section 9).
+     - lc top test reset_mid_traffic, and the top testbench's check that
+       every port is idle in every reset cycle
+   * - M3
+     - One dequeue gave two head reports with the same value, because the
+       owed bit of a head report was not cleared when a dequeue of the same
+       output followed within two cycles.
+     - Low
+     - The owed bit is cleared when a head report is loaded into the report
+       register. A dequeue commit of the output in the cycle in which that
+       report rises marks no new owed bit, because the report stands for it.
+       Stamps read before the latest head install of the output are not sent
+       (row M4).
+     - lc top test report_bound; report unit tests report_random,
+       report_light, report_l1, report_l2, report_resync and
+       report_backpressure, which fail a head report that is not owed
+   * - M4
+     - A head report carried the stamp of the cell just dequeued, because the
+       stamps were read before the new head was installed in P + 3. The
+       value of a report waiting for the report register also aged without
+       limit.
+     - Medium
+     - Stamps are read again while a head report waits. A head report is
+       sent only with stamps read after the head install of the latest commit
+       of its output before it is loaded, and at most four cycles before it
+       rises (section 7.4). A commit in the cycle in which the report rises
+       is not excluded (row M3), so such a report can still carry the stamp
+       of the cell that this commit removes, which the window of section 7.4
+       allows. That case was found by reading the report unit, and no test
+       fails on it.
+     - lc top test random_traffic (quiet_river); the report unit tests, which
+       check each head stamp against the last five cycle starts; the trace
+       check of every top test
+   * - M5
+     - A flush of output j with arrivals to it. A difference of one cell
+       between U(j) and SH(j) stayed unreported for longer than the report
+       bound while head reports of j went out. The compute stage followed the
+       queue count of its fetch with grants and departures but not enqueue
+       commits, so an enqueue in the fetch cycle and a flush step in the
+       launch cycle made the difference look settled.
+     - High, the bound of section 7.5 was broken
+     - The compute stage reads Q(j) live, so a visit misses only an enqueue
+       committed in its own cycle. An output that owes a count report sends
+       it before a head report (section 7.5).
+     - lc top test flush_output; assertions a_count_reported_in_bound of
+       rz_lc_report_checker and a_report_bound of rz_lc_top_checker in every
+       test. The bounded run lc_top.report showed the fault at cycle 17. It
+       is still listed as a known issue, and no result of it after the fix
+       is recorded
+   * - M6
+     - Steady arrivals to one output. The report-bound assertion of the
+       report unit counted the age of a difference from the last cycle in
+       which it was zero, which never comes under steady arrivals, so it
+       fired on correct behaviour.
+     - Low, checker
+     - An accepted count report for the output also restarts the age. The
+       assertion now bounds the time between count reports of an output
+       while a difference lasts, and a_report_bound of rz_lc_top_checker
+       keeps the bound of section 7.5 for every cycle of difference.
+     - Every test of the manager and both system tests, which bind the
+       checker
