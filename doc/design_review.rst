@@ -587,8 +587,8 @@ severity is rated as in section 2.
        committed in its own cycle. An output that owes a count report sends
        it before a head report (section 7.5).
      - lc top test flush_output; assertions a_count_reported_in_bound of
-       rz_lc_report_checker and a_report_bound of rz_lc_top_checker in every
-       test. The bounded run lc_top.report showed the fault at cycle 17. It
+       rz_lc_report_checker and a_report_bound of rz_lc_top_checker in the
+       top and system tests. The bounded run lc_top.report showed the fault at cycle 17. It
        is still listed as a known issue, and no result of it after the fix
        is recorded
    * - M6
@@ -601,5 +601,5 @@ severity is rated as in section 2.
        assertion now bounds the time between count reports of an output
        while a difference lasts, and a_report_bound of rz_lc_top_checker
        keeps the bound of section 7.5 for every cycle of difference.
-     - Every test of the manager and both system tests, which bind the
-       checker
+     - Every top test, the report unit tests and both system tests, which
+       bind the checker

@@ -356,9 +356,9 @@ reported.
 
 The line-card VOQ manager (rz_lc_top) is simulated in Verilator and proved
 with SymbiYosys. Every simulation of the manager, unit, top and system alike,
-binds its seven checkers (rz_lc_admit, rz_lc_buffer, rz_lc_queue,
+compiles its seven checkers (rz_lc_admit, rz_lc_buffer, rz_lc_queue,
 rz_lc_dequeue, rz_lc_report, rz_lc_regs and rz_lc_top) with their assertions
-on. Its tests are listed in lc_tests.txt and run under make test on the small
+on, bound to every unit that it instantiates. Its tests are listed in lc_tests.txt and run under make test on the small
 build (16 outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2,
 2, 2 and 8). Every test runs on a fixed seed with a readable name. Section
 numbers in this section refer to the Line-Card VOQ Manager Interface
