@@ -96,7 +96,7 @@ run.
 | make formal | SymbiYosys proofs at N = 4 |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows (also alone as make mutant-proofs) |
 | make ci | lint, elab, test, coverage, formal and mutants |
-| make test-long | Large-build unit runs and the N = 64 flag deadline test, kept out of CI for their build time |
+| make test-long | Large-build unit runs and the N = 64 top tests flag_deadline and window_full, kept out of CI for their build time |
 | make synth | OpenROAD flow synthesis and timing of the large build (make synth-units: unit by unit) |
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
@@ -135,15 +135,16 @@ otherwise.
 | Worst cell wait against the bound of section 14, N = 16, uniform load 0.95, every cell checked from the first | make test (top wait_bound_greedy, wait_bound_iter, wait_bound_async) | No cell over its bound. Greedy: worst 1,374 slots (its bound 3,228) over 45,629 cells. Iterative: worst 1,487 (24,954) over 79,042 cells. Asynchronous: worst 2,956 (125,640) over 132,593 cells |
 | Flag setting across a weight change, N = 16 (D_FLAG 176 cycles) | make test (top flag_deadline, flag_deadline_hold) | Worst 16 cycles over 246 URGENT and 16 HS_SAT flags with 116 windows open at the change; worst 73 cycles across a snapshot hold; none late, and no flag set in a hold cycle. SS_SAT is not reached in these runs |
 | Flag setting at the shortest legal greedy frames, N = 16 (T = 19, K = 7, m = 6) | make test (top flag_deadline_short) | Worst 64 cycles over 480 URGENT flags, at most 2 snapshots counted in a window, none late |
-| Flag setting across a weight change, N = 64 (D_FLAG 464 cycles) | make test-long (top flag_deadline) | Worst 119 cycles over 4,046 URGENT and 64 HS_SAT flags with 1,697 windows open at the change, none late |
+| Flag setting across a weight change, N = 64 (D_FLAG 464 cycles) | make test-long (top flag_deadline) | Worst 119 cycles over 4,046 URGENT and 64 HS_SAT flags (HS_SAT worst 33) with 1,697 windows open at the change, none late. From the make test-long run of this release's RTL, as are the other N = 64 unit figures below |
 | Flag setting across a freeze and a weight change, VOQ unit testbench, N = 16 | make test (unit voq_flag_deadline) | No late flag |
 | Snapshot hold seen at the ports, N = 16 | make test (every top test) | Holds of 2 to 8 cycles, every one ended with all inputs ready |
 | Error timing from the ports, N = 16 (section 11.4) | make test (top error_latency) | ERR_STATUS bit and error counter clear in cycle C + d - 1 and set in C + d, irq_o high from C + d + 1, with d = 3 for report and acknowledgment errors, the acknowledgment timeout and CFG at a write, and d = 2 for CFG at a frame boundary |
 | Sequencer requests meeting at slot and frame boundaries, N = 16 | make test (top resend_slot_end, resend_before_start, resend_window_full, guard_rewrite_boundary, ack_timeout_count, late_ack_superseded, ack_timeout_same_cycle) | Every test passes against the reference model |
-| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 (bound 48) at N = 64 |
+| Full fabric command window, N = 64 | make test-long (top window_full) | 64 commands outstanding at the peak, each carrying one input, held over 131 slot boundaries with no 65th; acknowledged in order across the tag wrap with no error, and every input granted its backlog 2,994 cycles after the last acknowledgment. Passes the reference model's trace check |
+| Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 (bound 48) at N = 64 over 545 matchings |
 | Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16 (bound 112), 205 at N = 64 (target 256) |
-| Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 4; 7 at N = 64 on an earlier revision, not rerun (bound 8 cycles, interface specification, section 7.1) |
-| Asynchronous round decision after the slot boundary | make test (unit async_all) | B + 8 in every round (target 8 cycles) |
+| Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 4, 7 at N = 64 (bound 8 cycles, interface specification, section 7.1) |
+| Asynchronous round decision after the slot boundary | make test / make test-long (unit async_all) | B + 8 in every round (target 8 cycles), 1,029 rounds at N = 64 |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells; the polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
 | Formal properties at N = 4 | make formal | Every one of 27 runs passed, the proofs by k-induction |
@@ -256,13 +257,13 @@ None is listed at present. No known issue corrupts data or hangs the block.
   frames shorter than D_FLAG + G_BOUND + 8 cycles the window is lengthened by
   D_SNAP per further snapshot. By section 14.1 this reaches 15,696 cycles at
   N = 64 (SLOT_LEN = 20, K = 14, m = 13), computed and not measured.
-- Of the large-build runs of make test-long, only flag_deadline, iter_all and
-  greedy_all were run on this release's RTL. The VOQ, sorter and
-  asynchronous engine unit runs at N = 64 were not repeated.
-- A full window of 64 outstanding fabric commands can form only at N = 64,
-  because a resend retires the window (interface specification, section
-  10.4). No test reaches it, and it has no cover point. resend_window_full
-  checks the recovery after 64 lost resends instead.
+- Changes made while 64 commands are outstanding cannot occur, although
+  section 10.2 of the interface specification says how they merge. Every
+  outstanding command holds an input of its own busy, so a full window leaves
+  no input free to change. window_full shows the full window and its
+  recovery, and at its full boundaries there was nothing pending to hold
+  back. c_cmd_window_full exists only in N = 64 builds, which are not
+  instrumented, so the test checks the peak of 64 itself.
 - The specification gives the end of a snapshot hold only as the sorter's
   drain, at most 8 cycles (sections 4.2 and 7.1). The top flag monitor finds
   each hold at the ports and checks its limit, every input ready at its end,
