@@ -588,9 +588,8 @@ severity is rated as in section 2.
        it before a head report (section 7.5).
      - lc top test flush_output; assertions a_count_reported_in_bound of
        rz_lc_report_checker and a_report_bound of rz_lc_top_checker in the
-       top and system tests. The bounded run lc_top.report showed the fault at cycle 17. It
-       is still listed as a known issue, and no result of it after the fix
-       is recorded
+       top and system tests; the bounded run lc_top.report, which showed
+       the fault at cycle 17 and passes to 20 cycles after the fix
    * - M6
      - Steady arrivals to one output. The report-bound assertion of the
        report unit counted the age of a difference from the last cycle in

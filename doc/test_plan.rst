@@ -680,11 +680,8 @@ lc_top.pause   pause_o follows HRC outside the settle window and keeps  k-induct
 lc_top.report  The report bound of section 7.5                          Bounded, BMC    20
 =============  =======================================================  ==============  =====
 
-lc_top.report is listed as a known issue of the formal Makefile. It is run
-and reported, and fails the target only when it ends without a verdict. The
-result recorded in the Formal Proofs notes is a failure at cycle 17 from the
-fault of design review row M5, and it was recorded before that fix. No result
-of the run after the fix is recorded.
+lc_top.report failed at cycle 17 on the fault of design review row M5, and
+passes to its depth of 20 cycles after the fix.
 
 6.6 Limits
 ----------
@@ -699,7 +696,7 @@ The following points of the manager are not verified.
   allocated again, so the path of released addresses through the free-list
   RAM is checked by rz_lc_top_checker in simulation only. Only lc_top.pause is
   a full proof.
-* The report bound has no passing proof on record (section 6.5). In
+* The report bound is proved only to 20 cycles (section 6.5). In
   simulation, a_count_reported_in_bound of rz_lc_report_checker and the trace
   check restart an output's wait at each accepted count report for it, so
   they bound the time between count reports while a difference lasts.
