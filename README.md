@@ -17,6 +17,15 @@ routed (make pnr), and its netlist passes make gate. The whole design at
 N = 64 is synthesized, but its timing does not fit in 24 GB, so the unit
 results stand as the full-size timing (see the known issues).
 
+The repository also holds the scheduler's first companion block, the
+line-card VOQ manager (rz_lc_top). It manages one line card's shared cell
+buffer, admits cells into virtual output queues per output and traffic
+class, keeps lossless classes loss-free with priority flow control, reports
+its queues to the scheduler in the scheduler's own report format, and
+dequeues one cell for every grant. It is specified in
+`doc/line_card_interface.rst`, is usable alone, and is new work outside
+release 1.0. Its section below gives what it does and what has been measured.
+
 ## Block diagram
 
 ```
@@ -59,11 +68,11 @@ results stand as the full-size timing (see the known issues).
 
 | Folder | Contents |
 |---|---|
-| rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert); Verilator lint waivers (rtl/lint) |
-| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants and their equivalence proofs (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test and coverage scripts (dv/scripts), test lists and hand-written traces (dv/tests/cases) |
-| doc/ | Interface specification, design review, test plan |
-| sw/ | C register header |
-| syn/ | OpenROAD flow configuration, constraints, the unit merge script and the report script |
+| rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert); Verilator lint waivers (rtl/lint). The line-card manager's files start with rz_lc_, with its file lists rz_lc_files.f, rz_lc_large.f, rz_lc_small.f, rz_lc_formal.f and rz_lc_assert.f |
+| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants and their equivalence proofs (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test and coverage scripts (dv/scripts), test lists and hand-written traces (dv/tests/cases); for the line-card manager its unit testbenches (dv/lc_unit), top-level testbench (dv/lc_tb), reference model (dv/model/rz_lc_model.py) and the system test of the scheduler with four managers (dv/sys_tb) |
+| doc/ | Interface specifications of both blocks, design review, test plan |
+| sw/ | C register headers of both blocks |
+| syn/ | OpenROAD flow configurations of both blocks, constraints, the unit merge script, the report script and the scripts of the whole-design timing over unit timing models |
 
 ## Running
 
@@ -93,11 +102,13 @@ run.
 | make elab | Yosys elaboration of the small and formal builds of both blocks: no latch, combinational loop, undriven or multiply driven net (make elab-large: the scheduler's large build, before a release) |
 | make test | Header check, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
 | make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions, for the scheduler (coverage-merge) and the line-card manager (coverage-lc) apart |
-| make formal | SymbiYosys proofs at N = 4 |
+| make formal | SymbiYosys proofs of the scheduler at N = 4 and of the line-card manager at its formal build |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows (also alone as make mutant-proofs) |
 | make ci | lint, elab, test, coverage, formal and mutants |
 | make test-long | Large-build unit runs and the N = 64 top tests flag_deadline and window_full, kept out of CI for their build time |
-| make synth | OpenROAD flow synthesis and timing of the large build (make synth-units: unit by unit) |
+| make synth | Whole-design timing of the scheduler's large build: each unit synthesized on its own, a Liberty timing model written of each, and the top timed at the slow corner with the models in place of the units (make synth-units: each unit's own report) |
+| make synth-lc | OpenROAD flow synthesis and timing of the line-card manager's large build, with its RAM macros |
+| make pnr-lc | Layout of the line-card manager's small build at both corners |
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
 
@@ -223,17 +234,85 @@ RTL.
 make gate ran on the synthesized netlist of the same run and passed (see the
 measured results).
 
+## Line-card VOQ manager
+
+The line-card VOQ manager (rz_lc_top) keeps the descriptors of one line
+card's shared cell buffer. The datapath writes each admitted cell at the
+address the manager hands out, reads it at the address of its dequeue
+descriptor, and gives the address back with a release. The large build has
+64 outputs, 8 traffic classes, 8 sources and 8,192 cells (512 queues, 64
+priority groups), and the small build 16 outputs, 8 classes, 4 sources and
+1,024 cells. The enqueue and dequeue sides each run one operation every
+second cycle, in alternate cycles, so one-port RAMs serve the link and free
+lists.
+
+```
+ s_enq_* ──► rz_lc_admit ── admitted cell ──► rz_lc_queue ◄── dequeue ── rz_lc_dequeue ◄── grant_* (via rz_lc_report)
+ m_enq_rsp_* ◄──┘ │  pause_o    ▲ departures    │ link RAM (rz_lc_ram)        │ m_deq_* descriptors
+                  │             └───────────────┼─────────────────────────────┤
+ s_rel_* ──► rz_lc_buffer (free list RAM, ownership) ◄── dequeued addresses ───┘
+                                                 │ queue counts, head stamps
+                                                 └──► rz_lc_report ──► m_rep_* (scheduler report format), rep_resync_i
+ APB4 ──► rz_lc_regs ── class table, thresholds, flush command, phase ──► every unit; events ──► counters, errors, irq_o
+```
+
+The manager provides the following features.
+
+- Shared-buffer admission per priority group (source and class) into
+  minimum, shared and headroom regions, a dynamic threshold by shift (ALPHA
+  from 1/128 to 8), a reservation test that keeps every unused minimum and
+  lossless headroom cell backed by a free address, and four drop reasons.
+- pause_o per lossless priority group, set when the next cell would go to
+  headroom and cleared with hysteresis (XON_DELTA).
+- Queue table in registers with a link RAM per cell, one enqueue and one
+  dequeue every second cycle on any queue mix, and FIFO order per queue.
+- Grant FIFO, strict priority then weighted round robin across the classes
+  of an output, a flush engine for one queue or one output whose counts are
+  lowered by grants, and descriptors 4 or 5 cycles after their grant.
+- Free list of a bump counter and a FIFO in a one-port RAM with prefetch, a
+  release channel with one ownership bit per cell, and release errors.
+- Reports in the scheduler's format from a shadow of the scheduler's count and
+  the pending grants, with the discard timing rule at the serve, head reports
+  with the oldest head stamp, round-robin selection within a bound of
+  2 x N_OUTPUTS + 8 cycles, and resynchronization.
+- APB4 registers with the class table, a reservation check on every write,
+  counters, sticky errors and an interrupt. The C header `sw/rz_lc_regs.h` is
+  checked against the register package.
+
+The following table gives the measured results of the manager. Every
+simulation figure comes from the small build.
+
+| Figure | Target | Value |
+|---|---|---|
+| Enqueues, one queue and a random mix (target one every second cycle) | make test (lc throughput) | 1.0000 of one every second cycle, both |
+| Dequeues at the fastest grant rate, one queue (target one every second cycle) | make test (lc throughput) | 1.0000 of one every second cycle |
+| Grant to descriptor (target at most 6 cycles) | make test (lc throughput) | Worst 5 cycles |
+| Count change to report, tready high (target 2 x N_OUTPUTS + 8 = 40 cycles) | make test (lc report_bound) | Worst 9 cycles over 1,926 changes |
+| Lossless drops, every source sending to one output, HEADROOM sized for the pause response (target none) | make test (lc lossless_no_drop at response delays of 2, 16 and 64 cycles) | None at each delay (HEADROOM 9, 16 and 40) |
+| One congested lossy priority group settles within one cell of ALPHA/(1 + ALPHA) of the free shared pool (pool 1,000) | make test (lc lossy_settle) | 111, 500, 667 and 889 cells at ALPHA 1/8, 1, 2 and 8, against 111.1, 500.0, 666.7 and 888.9 |
+| Every admitted cell dequeued once and in order, every address released once | make test (every lc top test, with the testbench scoreboard and the reference model's trace check) | No loss, duplicate or reorder in any test |
+| System test, rz_top at N = 4 with four managers, greedy and asynchronous modes | make test (unit system_greedy, system_async) | 39,159 and 35,754 cells delivered once and in order, no scheduler error, no lossless drop |
+| Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | pause_o with headroom proved by k-induction; address conservation, one state per address, FIFO order per queue, group counts and the report bound hold to a depth of 20 cycles |
+
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
 None is listed at present. No known issue corrupts data or hangs the block.
 
-- The whole rz_top at N = 64 is synthesized (8,820,317 cells, make synth) but
-  not timed, because its timing does not fit in 24 GB. Of two attempts, the
-  second, alone on the machine, loaded the netlist at 20.0 GB and was ended
-  in the timing report at 21.1 GB before any figure. The unit results of
-  make synth-units stand as the full-size timing.
+- The whole-design timing of the large build over unit timing models (make
+  synth) has no figure yet, after one attempt. The units rz_voq_state,
+  rz_weight_sorter and rz_greedy_matcher were synthesized at N = 64, but the
+  timing model of rz_voq_state (a netlist database of 1.2 GB) was ended by
+  the machine's memory limit while other builds shared it, and the model of
+  rz_greedy_matcher (416,850 cells) had not finished after 48 minutes when
+  the run was stopped. The other four units were not reached. Writing a
+  Liberty model of a unit with tens of thousands of ports is the slow step,
+  so a next attempt needs a cheaper abstraction of the large units (for
+  example an interface logic model) or a quiet machine for several hours. The
+  earlier flat synthesis of rz_top at N = 64 (8,820,317 cells) could not be
+  timed in 24 GB, and the unit results of make synth-units stand as the
+  full-size timing.
 - The unit timing does not bound the paths that pass combinationally through
   rz_voq_state or rz_reconfig_seq from the active configuration into a third
   unit (design review D15). They are timed only in the N = 4 layout, and no
@@ -247,6 +326,42 @@ None is listed at present. No known issue corrupts data or hangs the block.
   the half-hour aim on eight are not shown. An N = 64 build compiles with at
   most four jobs of its own outside the job slots, and no two N = 64 builds
   run together.
+- Line-card manager: no timing figure exists. make synth-lc of the large
+  build was started but had not finished mapping when this landing was
+  made, and make pnr-lc has not been run. Paths that its designers flagged
+  as deep, and that are untimed: the release check (an 8,192-to-1 ownership
+  multiplexer feeding the free count and the prefetch), a class-table write
+  (decode, byte merge, the reservation sum and its compare in one cycle), and
+  the report unit's compute stage (a 64-to-1 count multiplexer, two
+  subtractions and a compare before the launch decision).
+- Line-card manager: only the small and formal builds are simulated. The
+  large build is linted and not simulated or elaborated by Yosys.
+- Line-card manager: of the formal runs, only lc_top.pause is a full proof.
+  Address conservation, one state per address, FIFO order per queue, the
+  group counts and the report bound are checked by bounded runs of 20 cycles
+  from reset, within which at most one released address is allocated again.
+  Induction runs of the cell model did not finish.
+- Line-card manager: a head report that rises in the cycle of a dequeue
+  commit of its output covers that commit, so no further head report is
+  owed, and it can carry the stamp of the cell that commit removes. The
+  scheduler then keeps an older stamp than the queue's head until the
+  output's next dequeue. This is within section 7.4's value window and no
+  test fails on it. Head reports have no bound, so an output with
+  back-to-back dequeues (a flush) sends its head report only when they
+  pause.
+- Line-card manager: the report unit's own bound assertion and the reference
+  model restart an output's wait at every count report for it. Only the top
+  checker's a_report_bound keeps one obligation per cycle of difference, as
+  section 7.5 states the bound.
+- Line-card manager: rz_lc_dequeue has no unit testbench and is tested
+  through the top testbench and the system test. The fastest-grant tests
+  drive slot_start_i every second cycle, because the scheduler grants at most
+  once per slot of at least 16 cycles and the manager's specification does
+  not restrict grants to slot timing.
+- Line-card manager: the system test uses managers of 4 outputs, 2 classes,
+  2 sources and 64 cells, none of the three builds, and covers greedy and
+  asynchronous modes only, without fabric stalls, flushes or resets under
+  traffic.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
