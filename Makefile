@@ -114,15 +114,15 @@ LINT_PARTS     := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-verilator-$(b)-
                     lint-slang-lc-$(b) lint-slang-lc-$(b)-checkers)
 ELAB_BUILDS    := small formal
 ELAB_PARTS     := $(foreach b,$(ELAB_BUILDS),elab-$(b) elab-lc-$(b))
-TEST_PARTS     := test-header test-model test-runs test-half-max-traces test-half-max-random \
-                  test-polling
+TEST_PARTS     := test-header test-lc-header test-model test-runs test-half-max-traces \
+                  test-half-max-random test-polling
 COVERAGE_PARTS := coverage-merge coverage-lc
 FORMAL_PARTS   := formal-proofs
 MUTANT_PARTS   := mutant-report mutant-equivalence
 CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(FORMAL_PARTS) \
                   $(MUTANT_PARTS)
 
-.PHONY: test-large test-header test-model test-runs test-half-max-traces test-half-max-random \
+.PHONY: test-large test-header test-lc-header test-model test-runs test-half-max-traces test-half-max-random \
         test-polling coverage-merge coverage-lc formal-proofs mutant-report mutant-equivalence
 
 # The N = 64 build and its runs are the longest chain, so they start first
@@ -191,11 +191,14 @@ elab-lc-%:
 test: $(TEST_PARTS)
 	$(call verdicts,$(TEST_PARTS))
 
-test-sw: test-header test-model
-	$(call verdicts,test-header test-model)
+test-sw: test-header test-lc-header test-model
+	$(call verdicts,test-header test-lc-header test-model)
 
 test-header:
 	$(call part,$@,$(PYTHON) dv/scripts/check_header.py rtl/rz_pkg.sv sw/rz_regs.h)
+
+test-lc-header:
+	$(call part,$@,$(PYTHON) dv/scripts/check_lc_header.py rtl/rz_lc_pkg.sv sw/rz_lc_regs.h)
 
 test-model:
 	$(call part,$@,$(PYTHON) -m pytest -q dv/model)

@@ -100,7 +100,7 @@ run.
 |---|---|
 | make lint | Verilator -Wall and slang on the large, small and formal builds of the scheduler and of the line-card manager, with and without checkers |
 | make elab | Yosys elaboration of the small and formal builds of both blocks: no latch, combinational loop, undriven or multiply driven net (make elab-large: the scheduler's large build, before a release) |
-| make test | Header check, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
+| make test | Header checks of both blocks, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
 | make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions, for the scheduler (coverage-merge) and the line-card manager (coverage-lc) apart |
 | make formal | SymbiYosys proofs of the scheduler at N = 4 and of the line-card manager at its formal build |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows (also alone as make mutant-proofs) |
