@@ -9,7 +9,6 @@ load_design 1_synth.odb 1_synth.sdc
 # The model carries the clock's source latency, which the top adds itself
 set_clock_latency -source 0 [all_clocks]
 
-foreach corner $::env(CORNERS) {
-  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
-    -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
-}
+# The top is timed at the slow corner only, the corner of the setup budget
+write_timing_model -scene WC -library_name $::env(DESIGN_NAME)_WC \
+  -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_WC.lib
