@@ -149,6 +149,7 @@ module tb_rz_lc_report
   int          pop_stall_len;
   logic        flush_at_serve;
   logic        resync_storms;
+  int          resync_hold_cycles;
 
   function automatic int unsigned hash_name(input string name);
     int unsigned value;
@@ -187,6 +188,8 @@ module tb_rz_lc_report
   int                 discards = 0;
   int                 heads = 0;
   int                 resyncs = 0;
+  int                 resync_hold_left = 0;
+  int                 resync_holds = 0;
   int                 l1_checks = 0;
   int                 l2_serve_flushes = 0;
   int                 rises_at_b2 = 0;
@@ -460,6 +463,8 @@ module tb_rz_lc_report
 
       if (accept && sched_resync && report.kind == REP_RESYNC) begin
         sched_resync = 1'b0;
+        resync_hold_left = resync_hold_cycles;
+        if (resync_hold_cycles != 0) resync_holds++;
         for (int j = 0; j < N_OUTPUTS; j++) head_owed[j] = head_owed[j] || queued[j] != 0;
       end
       prev_valid = rep_tvalid;
@@ -529,9 +534,13 @@ module tb_rz_lc_report
 
     // Scheduler reset: counts cleared and resync raised until a resync report
     if (rst_n && resync_storms && traffic_on && rand_below(4000) == 0) begin
-      sched_resync = 1'b1;
+      if (resync_hold_left == 0) sched_resync = 1'b1;
     end
-    rep_resync <= sched_resync;
+
+    // A scheduler late to lower rep_resync after the resync report is owed no
+    // second one until rep_resync has been sampled low
+    if (resync_hold_left != 0) resync_hold_left--;
+    rep_resync <= sched_resync || resync_hold_left != 0;
 
     for (int j = 0; j < N_OUTPUTS; j++) begin
       for (int c = 0; c < N_CLASSES; c++) begin
@@ -553,14 +562,15 @@ module tb_rz_lc_report
     seed_value = hash_name(seed_name);
     void'($urandom(seed_value));
 
-    slot_len       = 9 + rand_below(8);
-    enq_percent    = 30;
-    serve_percent  = 90;
-    flush_percent  = 3;
-    stall_percent  = 20;
-    pop_stall_len  = 0;
-    flush_at_serve = 1'b0;
-    resync_storms  = 1'b0;
+    slot_len           = 9 + rand_below(8);
+    enq_percent        = 30;
+    serve_percent      = 90;
+    flush_percent      = 3;
+    stall_percent      = 20;
+    pop_stall_len      = 0;
+    flush_at_serve     = 1'b0;
+    resync_storms      = 1'b0;
+    resync_hold_cycles = 0;
     case (test_name)
       "random": ;
       "light": begin
@@ -581,7 +591,8 @@ module tb_rz_lc_report
         slot_len       = 11;
       end
       "resync": begin
-        resync_storms = 1'b1;
+        resync_storms      = 1'b1;
+        resync_hold_cycles = 4;
       end
       "backpressure": begin
         stall_percent = 70;
@@ -634,6 +645,7 @@ module tb_rz_lc_report
            ));
     end
     if (test_name == "l2" && l2_serve_flushes == 0) fail("no flush step in a serve cycle");
+    if (test_name == "resync" && resync_holds == 0) fail("no rep_resync held past its report");
 
     $display("reports: %0d arrivals, %0d discards, %0d heads, %0d resyncs, %0d arrival checks",
              arrivals, discards, heads, resyncs, l1_checks);
