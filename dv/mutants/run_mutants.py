@@ -99,6 +99,11 @@ def run_one(row, build_root):
         return row, "no build"
     if "no test selected" in result.stdout:
         return row, "no test"
+    # A run stopped from outside, with no failed test in its report, is no kill
+    if result.returncode < 0 or (result.returncode != 0 and "\nFAIL " not in "\n" + result.stdout):
+        return row, "stopped"
+    if "exit timeout" in result.stdout:
+        return row, "time-out"
     if result.returncode != 0:
         shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
         return row, "killed"
