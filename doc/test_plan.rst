@@ -716,6 +716,9 @@ The following points of the manager are not verified.
   next dequeue of the output. This was found by reading the report unit. The
   stamp window of section 7.4 allows the value, and no test or check fails
   on it.
-* The mutant rows of the manager's units are drawn and have not been run,
-  and none of the manager's units is in the list of units whose rows run in
-  CI.
+* Of the manager's 30 mutant rows (31 to 60), 29 are killed. Row 51, in the
+  report unit, survives every test of the manager: it delays reports after
+  backpressure by a few cycles, and section 7.5 leaves that timing open, so
+  no check based on the specification fails on it. The report unit's rows
+  therefore do not run in CI yet, and the other five units' rows do
+  (dv/mutants/ci_units.txt).

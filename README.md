@@ -160,7 +160,7 @@ otherwise.
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
 | Formal properties at N = 4 | make formal | Every one of 27 runs passed, the proofs by k-induction |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
-| Mutants | make mutants | 29 of 30 rows killed; row 14 waived and proved equivalent |
+| Mutants | make mutants | Scheduler: 29 of 30 rows killed, row 14 waived and proved equivalent. Line-card manager: 29 of 30 rows (31 to 60) killed in runs of each row alone; row 51 survives, so the report unit's five rows stay out of CI and the other 25 run in it |
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them; 38 of 38 cover points hit. N = 64 builds are not instrumented |
 | Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 1,214 s and 16.1 GB peak |
@@ -353,6 +353,12 @@ None is listed at present. No known issue corrupts data or hangs the block.
   model restart an output's wait at every count report for it. Only the top
   checker's a_report_bound keeps one obligation per cycle of difference, as
   section 7.5 states the bound.
+- Line-card manager: mutant row 51 (rz_lc_report, a stamp refresh condition)
+  survives every test. It delays reports after backpressure by a few cycles
+  (worst report latency 22 instead of 9 cycles in report_bound, against the
+  bound of 40), which section 7.5 leaves open, so no test based on the
+  specification can fail on it, and it is not equivalent. The report unit's
+  five rows stay out of CI until the row is decided.
 - Line-card manager: rz_lc_dequeue has no unit testbench and is tested
   through the top testbench and the system test. The fastest-grant tests
   drive slot_start_i every second cycle, because the scheduler grants at most
