@@ -301,18 +301,21 @@ lists run in CI and are reported, and their failure does not fail the run.
 None is listed at present. No known issue corrupts data or hangs the block.
 
 - The whole-design timing of the large build over unit timing models (make
-  synth) has no figure yet, after one attempt. The units rz_voq_state,
-  rz_weight_sorter and rz_greedy_matcher were synthesized at N = 64, but the
-  timing model of rz_voq_state (a netlist database of 1.2 GB) was ended by
-  the machine's memory limit while other builds shared it, and the model of
-  rz_greedy_matcher (416,850 cells) had not finished after 48 minutes when
-  the run was stopped. The other four units were not reached. Writing a
-  Liberty model of a unit with tens of thousands of ports is the slow step,
-  so a next attempt needs a cheaper abstraction of the large units (for
-  example an interface logic model) or a quiet machine for several hours. The
-  earlier flat synthesis of rz_top at N = 64 (8,820,317 cells) could not be
-  timed in 24 GB, and the unit results of make synth-units stand as the
+  synth) has no figure yet, after one attempt. The Liberty timing model of
+  rz_voq_state at N = 64 was written (about 8 minutes per corner on a shared
+  machine), and OpenSTA read it, linked it into the top-level netlist built
+  from the empty copies of the units and timed its boundary paths, so the
+  method works. rz_weight_sorter, rz_greedy_matcher and rz_iter_matcher were
+  synthesized at N = 64, but their models did not finish in the time of the
+  run (one was ended by the machine's memory limit while other builds shared
+  it), and rz_async_engine, rz_reconfig_seq and rz_regs were not reached.
+  The earlier flat synthesis of rz_top at N = 64 (8,820,317 cells) could not
+  be timed in 24 GB, and the unit results of make synth-units stand as the
   full-size timing.
+- The flow passes N_PORTS to a unit synthesized on its own as a top
+  parameter, and with the slang front end the unit keeps its default of 64.
+  make synth and make synth-units therefore synthesize every unit at N = 64
+  whatever SYN_N_PORTS says. The default is the size they are meant for.
 - The unit timing does not bound the paths that pass combinationally through
   rz_voq_state or rz_reconfig_seq from the active configuration into a third
   unit (design review D15). They are timed only in the N = 4 layout, and no
