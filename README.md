@@ -306,9 +306,11 @@ None is listed at present. No known issue corrupts data or hangs the block.
   machine), and OpenSTA read it, linked it into the top-level netlist built
   from the empty copies of the units and timed its boundary paths, so the
   method works. rz_weight_sorter, rz_greedy_matcher and rz_iter_matcher were
-  synthesized at N = 64, but their models did not finish in the time of the
-  run (one was ended by the machine's memory limit while other builds shared
-  it), and rz_async_engine, rz_reconfig_seq and rz_regs were not reached.
+  synthesized at N = 64, but no model of them was finished when the run was
+  stopped (the model of rz_greedy_matcher had run for 48 minutes, and a
+  second model of rz_voq_state was ended by the machine's memory limit while
+  other builds shared it), and rz_async_engine, rz_reconfig_seq and rz_regs
+  were not reached.
   The earlier flat synthesis of rz_top at N = 64 (8,820,317 cells) could not
   be timed in 24 GB, and the unit results of make synth-units stand as the
   full-size timing.
