@@ -112,11 +112,12 @@ run.
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
 
-Under two job slots (taskset -c 0,1) on a clean clone of commit 4580b47 with
-an empty HOME, on a machine shared with other builds, the N = 64 build took 31
-minutes, 7 of them in Verilator, and its six runs took 34 s to 392 s each. The
-N = 64 chain ended 49 minutes after the start. The whole run under two slots
-has not been timed to its end (see the known issues). Every run stays far
+On eight job slots a clean clone took 41 minutes on a shared machine. Under
+two job slots (taskset -c 0,1) on a clean clone of commit 4580b47 with an
+empty HOME, on a machine shared with other builds, the N = 64 build took 31
+minutes, 7 of them in Verilator, and its six runs took 34 s to 392 s each.
+The N = 64 chain ended 49 minutes after the start, and the run did not finish
+within 120 minutes (see the known issues). Every run stays far
 below the runner's wall-clock limit of 30 minutes per run, which only guards
 against a hung simulator. The testbench's cycle watchdog is the limit of a
 test.
@@ -165,7 +166,7 @@ otherwise.
 | Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 1,214 s and 16.1 GB peak |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +400.6 ps (rz_reconfig_seq, from inputs). See the table below |
-| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit 4580b47 with an empty HOME, on a machine shared with other builds (load average 18 on eight cores at the start). The N = 64 build took 31 minutes and its runs 34 s (err_stale_grant), 145 s (target_iter_latency), 337 s (target_iter_throughput, target_async_rematch), 358 s (target_greedy_throughput) and 392 s (target_greedy_latency), every one passed with the figures above, and the N = 64 chain ended 49 minutes after the start. The rest of that run was not timed to its end, and no eight-slot run of this configuration has been timed. The previous release candidate's clean-clone run, with the N = 64 build at -O0, took 38 minutes with eight slots |
+| CI | .ci/run | Eight job slots, clean clone of commit 298b0ec with an empty HOME, on a machine shared with other builds (load average 12 to 14): every one of 40 parts passed in 41 minutes (2,476 s). Later commits change the mutant runner, the table's CI units, the report unit testbench and documents; make mutants of the final commit passed on its own, and the report unit tests were rerun on it. Two job slots (taskset -c 0,1), clean clone of commit 4580b47: the N = 64 build took 31 minutes and its runs 34 s to 392 s, every part that ran passed, and after 96 minutes the run had reached mutant row 14 of 30 and was stopped, so it did not finish within 120 minutes |
 
 ## Timing at N = 64
 
@@ -323,14 +324,17 @@ None is listed at present. No known issue corrupts data or hangs the block.
   unit (design review D15). They are timed only in the N = 4 layout, and no
   multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- The time of a whole CI run with this configuration is not measured, on two
-  slots or on eight. Under two slots on a shared machine the N = 64 chain took
-  49 minutes. The other parts (the large-build lint, the proofs, the mutant
-  table with a build per row, the N = 16 tests and the line-card manager's
-  parts) share the same two slots, so the 120-minute limit on two cores and
-  the half-hour aim on eight are not shown. An N = 64 build compiles with at
-  most four jobs of its own outside the job slots, and no two N = 64 builds
-  run together.
+- CI does not finish within 120 minutes on two cores. Under two job slots on
+  a shared machine (commit 4580b47) every lint, elaboration, test, coverage
+  and formal part that ran passed, the N = 64 chain ended after 49 minutes
+  and the proofs took 18 minutes, and after 96 minutes the run was at mutant
+  row 14 of 30. Each mutant row builds its own testbench, so the mutant
+  table is the largest remaining cost, and the manager's 25 rows in CI add
+  about 67 minutes of job time to it (its dequeue rows build the manager's
+  top testbench). On eight slots the run took 41 minutes on a shared
+  machine, over the half-hour aim. An N = 64 build compiles with at most four
+  jobs of its own outside the job slots, and no two N = 64 builds run
+  together.
 - Line-card manager: no timing figure exists. make synth-lc of the large
   build was started but had not finished mapping when this landing was
   made, and make pnr-lc has not been run. Paths that its designers flagged
