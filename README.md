@@ -336,8 +336,10 @@ None is listed at present. No known issue corrupts data or hangs the block.
   jobs of its own outside the job slots, and no two N = 64 builds run
   together.
 - Line-card manager: no timing figure exists. make synth-lc of the large
-  build was started but had not finished mapping when this landing was
-  made, and make pnr-lc has not been run. Paths that its designers flagged
+  build elaborated with its eight RAM macros, mapped rz_lc_admit in about 10
+  minutes, and had spent two hours in the mapping of rz_lc_buffer (the 8,192
+  ownership bits with their read and write decoders) when it was stopped on
+  a shared machine. make pnr-lc has not been run. Paths that its designers flagged
   as deep, and that are untimed: the release check (an 8,192-to-1 ownership
   multiplexer feeding the free count and the prefetch), a class-table write
   (decode, byte merge, the reservation sum and its compare in one cycle), and
