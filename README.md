@@ -336,7 +336,7 @@ None is listed at present. No known issue corrupts data or hangs the block.
   jobs of its own outside the job slots, and no two N = 64 builds run
   together.
 - Line-card manager: no timing figure exists. make synth-lc of the large
-  build elaborated with its eight RAM macros, mapped rz_lc_admit in about 10
+  build elaborated with its RAM macros, mapped rz_lc_admit in about 10
   minutes, and had spent two hours in the mapping of rz_lc_buffer (the 8,192
   ownership bits with their read and write decoders) when it was stopped on
   a shared machine. make pnr-lc has not been run. Paths that its designers flagged
