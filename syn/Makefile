@@ -13,6 +13,7 @@ UNITS := rz_voq_state rz_weight_sorter rz_greedy_matcher rz_iter_matcher \
 SYN_DIR  := $(abspath .)
 REPO_DIR := $(abspath ..)
 RTL_LIST := $(shell cat $(REPO_DIR)/rtl/rz_files.f)
+SCHED_FILES := $(RTL_LIST) rtl/rz_files.f
 
 export TMPDIR := /tmp
 
@@ -31,11 +32,12 @@ PNR_DIR   = $(BUILD)/n$(PNR_N_PORTS)
 FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(SYN_DIR)/config.mk NUM_CORES=$(FLOW_CORES)
 
-# A file is copied only when its content differs, so that it is newer than
-# every flow output and nothing else is rebuilt
+# $(call snapshot,folder,files): a file is copied only when its content
+# differs, so that it is newer than every flow output and nothing else is
+# rebuilt
 define snapshot
 mkdir -p $(1)/rtl
-cd $(REPO_DIR) && for file in $(RTL_LIST) rtl/rz_files.f; do \
+cd $(REPO_DIR) && for file in $(2); do \
   cmp -s $$file $(1)/$$file || cp $$file $(1)/$$file; \
 done
 endef
@@ -64,7 +66,7 @@ TOP_YOSYS  = read_slang -GN_PORTS=$(N_PORTS) -f $(TOP_DIR)/stubs/stubs.f --top r
 MODEL_LOCK = $(SYNTH_DIR)_units/model.lock
 
 synth-snapshot:
-	$(call snapshot,$(SYNTH_DIR)_units/src)
+	$(call snapshot,$(SYNTH_DIR)_units/src,$(SCHED_FILES))
 
 unit-model-%: synth-snapshot
 	$(FLOW) WORK_HOME=$(SYNTH_DIR)_$* SRC_ROOT=$(SYNTH_DIR)_units/src \
@@ -90,7 +92,7 @@ synth: $(addprefix unit-model-,$(UNITS))
 # cross a unit boundary are cut there and see the SDC's I/O budget instead.
 # UNITS may also name a submodule with an N_PORTS parameter (rz_voq_row).
 synth-units:
-	$(call snapshot,$(SYNTH_DIR)_units/src)
+	$(call snapshot,$(SYNTH_DIR)_units/src,$(SCHED_FILES))
 	@failed=""; \
 	for unit in $(UNITS); do \
 	  $(FLOW) WORK_HOME=$(SYNTH_DIR)_$$unit SRC_ROOT=$(SYNTH_DIR)_units/src \
@@ -107,7 +109,7 @@ synth-units:
 # -----------------------------------------------------------------------------
 # PNR_STEP=grt stops after global routing, for a run too long to route in full.
 pnr:
-	$(call snapshot,$(PNR_DIR)/src)
+	$(call snapshot,$(PNR_DIR)/src,$(SCHED_FILES))
 	$(FLOW) WORK_HOME=$(PNR_DIR) SRC_ROOT=$(PNR_DIR)/src N_PORTS=$(PNR_N_PORTS) $(PNR_STEP)
 	RZ_STAGE=$(PNR_STEP) $(FLOW) WORK_HOME=$(PNR_DIR) SRC_ROOT=$(PNR_DIR)/src \
 	  N_PORTS=$(PNR_N_PORTS) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report
@@ -129,13 +131,6 @@ LC_PNR_DIR   = $(BUILD)/$(LC_PNR_SIZE)_pnr
 LC_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN_DIR)/lc_config.mk NUM_CORES=$(FLOW_CORES)
 
-define lc_snapshot
-mkdir -p $(1)/rtl
-cd $(REPO_DIR) && for file in $(LC_RTL_LIST); do \
-  cmp -s $$file $(1)/$$file || cp $$file $(1)/$$file; \
-done
-endef
-
 define lc_macro_count
 @netlist=$(1)/results/asap7/rz_lc_$(2)/base/1_2_yosys.v; \
 macros=$$(grep -cE '^ *fakeram7_[0-9x]+ ' $$netlist); \
@@ -149,7 +144,7 @@ endef
 # Synthesis and timing at the slow corner
 # -----------------------------------------------------------------------------
 synth-lc:
-	$(call lc_snapshot,$(LC_SYNTH_DIR)/src)
+	$(call snapshot,$(LC_SYNTH_DIR)/src,$(LC_RTL_LIST))
 	$(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR) SRC_ROOT=$(LC_SYNTH_DIR)/src LC_SIZE=$(LC_SYNTH_SIZE) synth
 	$(call lc_macro_count,$(LC_SYNTH_DIR),$(LC_SYNTH_SIZE))
 	RZ_STAGE=synth $(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR) SRC_ROOT=$(LC_SYNTH_DIR)/src \
@@ -159,7 +154,7 @@ synth-lc:
 # Layout of the small build with its macros, both corners
 # -----------------------------------------------------------------------------
 pnr-lc:
-	$(call lc_snapshot,$(LC_PNR_DIR)/src)
+	$(call snapshot,$(LC_PNR_DIR)/src,$(LC_RTL_LIST))
 	$(LC_FLOW) WORK_HOME=$(LC_PNR_DIR) SRC_ROOT=$(LC_PNR_DIR)/src LC_SIZE=$(LC_PNR_SIZE) $(LC_PNR_STEP)
 	$(call lc_macro_count,$(LC_PNR_DIR),$(LC_PNR_SIZE))
 	RZ_STAGE=$(LC_PNR_STEP) $(LC_FLOW) WORK_HOME=$(LC_PNR_DIR) SRC_ROOT=$(LC_PNR_DIR)/src \
