@@ -9,6 +9,16 @@ JOBS      ?= 4
 
 export TMPDIR := /tmp
 
+# Verilator's C++ compile goes through ccache, with the cache in the build
+# folder. Paths below the repository are hashed relative to it, so a mutant
+# copy reuses the objects of every file its mutation leaves unchanged, and the
+# generated files include their precompiled header, which ccache accepts only
+# with these sloppiness settings.
+export OBJCACHE          := ccache
+export CCACHE_DIR        := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 RTL_F    := rtl/rz_files.f
 ASSERT_F := rtl/rz_assert.f
 RTL_SRC  := $(shell cat $(RTL_F) $(ASSERT_F))
@@ -39,28 +49,34 @@ all: lint elab test
 PART_DIR := $(BUILD)/parts
 
 # $(call part,name,command)
+# The verdict file holds the part's seconds and the processor seconds of its
+# processes. The shell's times builtin gives them, and it is redirected to a
+# file because in a pipe it would run in a subshell without those children.
 define part
 @mkdir -p $(PART_DIR); rm -f $(PART_DIR)/$(1).pass $(PART_DIR)/$(1).fail; \
 start=$$(date +%s); \
 if ( $(2) ) > $(PART_DIR)/$(1).log 2>&1; then verdict=pass; else verdict=fail; fi; \
 seconds=$$(( $$(date +%s) - start )); \
-echo $$seconds > $(PART_DIR)/$(1).$$verdict; \
-printf '%-32s %-4s %6s s\n' $(1) $$verdict $$seconds
+times > $(PART_DIR)/$(1).times; \
+processor=$$(awk 'END { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+  printf "%.0f", 60 * (u[1] + s[1]) + u[2] + s[2] }' $(PART_DIR)/$(1).times); \
+echo $$seconds $$processor > $(PART_DIR)/$(1).$$verdict; \
+printf '%-32s %-4s %6s s %6s s processor\n' $(1) $$verdict $$seconds $$processor
 endef
 
 # $(call verdicts,parts): table, logs of the failed parts, closing count
 define verdicts
 @passed=0; failed=0; \
-printf '%-32s %-7s %6s  %s\n' part verdict seconds "last line of the log"; \
+printf '%-32s %-7s %7s %9s  %s\n' part verdict seconds processor "last line of the log"; \
 for name in $(1); do \
   last=$$(tail -n 1 $(PART_DIR)/$$name.log 2>/dev/null | cut -c 1-100); \
   if [ -f $(PART_DIR)/$$name.pass ]; then \
-    verdict=pass; seconds=$$(cat $(PART_DIR)/$$name.pass); passed=$$((passed + 1)); \
+    verdict=pass; times=$$(cat $(PART_DIR)/$$name.pass); passed=$$((passed + 1)); \
   else \
-    verdict=FAILED; seconds=$$(cat $(PART_DIR)/$$name.fail 2>/dev/null || echo -); \
+    verdict=FAILED; times=$$(cat $(PART_DIR)/$$name.fail 2>/dev/null || echo - -); \
     failed=$$((failed + 1)); \
   fi; \
-  printf '%-32s %-7s %6s  %s\n' $$name $$verdict $$seconds "$$last"; \
+  printf '%-32s %-7s %7s %9s  %s\n' $$name $$verdict $$times "$$last"; \
 done; \
 for name in $(1); do \
   if [ ! -f $(PART_DIR)/$$name.pass ]; then \

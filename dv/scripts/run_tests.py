@@ -48,13 +48,19 @@ VERILATOR_FLAGS = [
 # The large build's functions are split at 1,000 statements, because the
 # compiler's time at -O1 grows faster than their size. Unsplit, -O1 took the
 # compiler most of an hour, and -O0 code runs about four times slower.
-CXX_OPT_SMALL = "-O1"
-CXX_OPT_LARGE = "-O1"
+# Code that runs once (constructors, the reset of every variable, the settle
+# at time 0 and the coverage set-up) sits in the __Slow files, which compile
+# at -O0.
+CXX_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 LARGE_FLAGS = ["--output-split-cfuncs", "1000"]
 LARGE_PORTS = 64
 # A large build compiles with at most this many jobs of its own, outside any
 # jobserver, because its peak memory per job has not been measured
 LARGE_BUILD_JOBS = 4
+# Mutant builds skip Verilator's dataflow-graph pass. Its temporaries are class
+# members, so with it a one-line mutation changes the model's headers and every
+# generated file with them, and the compiler cache misses them all.
+MUTANT_FLAGS = ["-fno-dfg"]
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
 LC_BUILDS = ("small", "large", "formal")
@@ -161,14 +167,15 @@ def under_jobserver():
 
 def run_measured(cmd, cwd, log):
     # wait4 gives the peak resident size of the largest process of the tree
+    # and the processor time of the tree
     process = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                close_fds=False)
     _, status, usage = os.wait4(process.pid, 0)
     process.returncode = os.waitstatus_to_exitcode(status)
-    return process.returncode, usage.ru_maxrss
+    return process.returncode, usage.ru_maxrss, usage.ru_utime + usage.ru_stime
 
 
-def build(build_root, key, jobs, covered):
+def build(build_root, key, jobs, covered, mutant=False):
     tb_top = key[0]
     out = build_dir(build_root, key, covered)
     os.makedirs(out, exist_ok=True)
@@ -181,35 +188,37 @@ def build(build_root, key, jobs, covered):
     verilate = ["verilator", *VERILATOR_FLAGS, "--verilate-jobs", "1" if shared else str(jobs),
                 *(COVERAGE_FLAGS if covered else []),
                 *(LARGE_FLAGS if large(key) else []),
+                *(MUTANT_FLAGS if mutant else []),
                 *sources(key),
-                "--Mdir", out, "-o", tb_top,
-                "-CFLAGS", CXX_OPT_LARGE if large(key) else CXX_OPT_SMALL]
+                "--Mdir", out, "-o", tb_top]
     # Without -j the compile joins the jobserver of the calling make
-    compile_cmd = ["make", "-C", out, "-f", f"V{tb_top}.mk",
+    compile_cmd = ["make", "-C", out, "-f", f"V{tb_top}.mk", *CXX_OPT,
                    *([] if shared else ["-j", str(jobs)])]
     start = time.time()
     peak_kb = 0
+    cpu = 0.0
     log_path = os.path.join(out, "build.log")
     with open(log_path, "w", encoding="utf-8") as log:
         code = 1
         for cmd in (verilate, compile_cmd):
             log.write("$ " + shlex.join(cmd) + "\n")
             log.flush()
-            code, peak = run_measured(cmd, ROOT, log)
+            code, peak, seconds = run_measured(cmd, ROOT, log)
             peak_kb = max(peak_kb, peak)
+            cpu += seconds
             if code != 0:
                 break
-        log.write(f"largest process {peak_kb / 1048576:.1f} GB\n")
+        log.write(f"largest process {peak_kb / 1048576:.1f} GB, processor time {cpu:.0f} s\n")
     took = time.time() - start
     with open(status_path, "w", encoding="utf-8") as handle:
         handle.write("ok\n" if code == 0 else "failed\n")
-    return code == 0, took, log_path, peak_kb
+    return code == 0, took, log_path, peak_kb, cpu
 
 
-def build_line(key, ok, took, log, peak_kb):
+def build_line(key, ok, took, log, peak_kb, cpu):
     state = "ok" if ok else "FAILED, see " + log
     size = key[2] if line_card(key) else f"n{key[2]}"
-    return (f"build {key[0]} {size}: {state} ({took:.0f} s, "
+    return (f"build {key[0]} {size}: {state} ({took:.0f} s, processor {cpu:.0f} s, "
             f"largest process {peak_kb / 1048576:.1f} GB)")
 
 
@@ -356,9 +365,8 @@ def build_one(args, tests):
         print(f"run_tests: no build named {args.build_one}")
         return 1
     key = keys[args.build_one]
-    ok, took, log, peak_kb = build(os.path.abspath(args.build), key, args.jobs,
-                                   instrumented(args.coverage, key))
-    print(build_line(key, ok, took, log, peak_kb), flush=True)
+    result = build(os.path.abspath(args.build), key, args.jobs, instrumented(args.coverage, key))
+    print(build_line(key, *result), flush=True)
     return 0
 
 
@@ -433,6 +441,8 @@ def main():
     parser.add_argument("--only", default="", help="run only tests whose label contains this")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument builds below the large size for coverage")
+    parser.add_argument("--mutant", action="store_true",
+                        help="build a mutant copy, with the mutant build flags")
     step = parser.add_mutually_exclusive_group()
     step.add_argument("--makefile", help="write the make rules of the selected tests")
     step.add_argument("--build-one", help="build the named build folder")
@@ -463,18 +473,19 @@ def main():
     large_lock = threading.Lock()
 
     def build_key(key):
+        covered = instrumented(args.coverage, key)
         if not large(key):
-            return build(build_root, key, build_jobs, instrumented(args.coverage, key))
+            return build(build_root, key, build_jobs, covered, args.mutant)
         with large_lock:
-            return build(build_root, key, build_jobs, instrumented(args.coverage, key))
+            return build(build_root, key, build_jobs, covered, args.mutant)
 
     with futures.ThreadPoolExecutor(max_workers=2) as pool:
         jobs = {pool.submit(build_key, k): k for k in keys}
         for job in futures.as_completed(jobs):
             key = jobs[job]
-            ok, took, log, peak_kb = job.result()
-            built[key] = ok
-            print(build_line(key, ok, took, log, peak_kb), flush=True)
+            result = job.result()
+            built[key] = result[0]
+            print(build_line(key, *result), flush=True)
 
     results = []
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
