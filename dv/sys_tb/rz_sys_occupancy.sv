@@ -10,6 +10,7 @@ module rz_sys_occupancy
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
+    input logic [N_PORTS-1:0]             manager_rst_ni,
     input logic [N_PORTS-1:0]             tvalid_i,
     input logic [N_PORTS-1:0]             tready_i,
     input logic [N_PORTS-1:0][      31:0] tdata_i,
@@ -31,18 +32,28 @@ module rz_sys_occupancy
 
   // Report taken in the previous cycle, applied around the serve of that
   // cycle, whose grant shows in this one
-  bit        taken      [N_PORTS];
-  int        taken_kind [N_PORTS];
-  int        taken_port [N_PORTS];
-  int        taken_count[N_PORTS];
-  int        occupancy  [N_PORTS] [N_PORTS];
+  bit        taken       [N_PORTS];
+  int        taken_kind  [N_PORTS];
+  int        taken_port  [N_PORTS];
+  int        taken_count [N_PORTS];
+  int        taken_waited[N_PORTS];
+  int        occupancy   [N_PORTS] [N_PORTS];
+
+  // Grants served to the VOQ of a report while it waited with tready low,
+  // which bound the stale-grant margin of a discard
+  int        waited      [N_PORTS];
+  bit        was_waiting [N_PORTS];
 
   // Line-card shadow of the same counts, and the bound on unreported changes
-  int        shadow     [N_PORTS] [N_PORTS];
-  longint    unreported [N_PORTS] [N_PORTS];
-  bit        bound_open [N_PORTS];
-  bit        counted    [N_PORTS] [N_PORTS];
-  bit        waiting    [N_PORTS];
+  int        shadow      [N_PORTS] [N_PORTS];
+  longint    unreported  [N_PORTS] [N_PORTS];
+  bit        bound_open  [N_PORTS];
+  bit        counted     [N_PORTS] [N_PORTS];
+  bit        waiting     [N_PORTS];
+
+  // Counts that a manager's reset leaves at the scheduler
+  int        stale       [N_PORTS] [N_PORTS];
+  bit        in_reset    [N_PORTS];
 
   initial begin
     shared = sys_env();
@@ -56,23 +67,44 @@ module rz_sys_occupancy
       shadow[i][j]     = 0;
       unreported[i][j] = -1;
       counted[i][j]    = 0;
+      stale[i][j]      = 0;
     end
     foreach (bound_open[i]) begin
       bound_open[i] = 0;
       waiting[i] = 0;
+      waited[i] = 0;
+      was_waiting[i] = 0;
+      in_reset[i] = 0;
     end
   endfunction
 
-  // Shadow as the line card keeps it: the grant of a cycle, then the report
+  function automatic int report_port(int i);
+    return int'(tdata_i[i][24:17]);
+  endfunction
+
+  // Shadow as the line card keeps it: the grant of a cycle, then the report.
+  // A grant that finds SH(j) = 0 is an unexpected grant, which only a count
+  // left by the manager's reset may cause.
   function automatic void shadow_cycle(int i);
-    logic [31:0] word;
-    int          kind;
-    int          j;
-    int          count;
+    logic        [31:0] word;
+    grant_note_t        note;
+    int                 kind;
+    int                 j;
+    int                 count;
     for (int k = 0; k < N_PORTS; k++) counted[i][k] = 0;
     if (grant_valid_i[i]) begin
       j = int'(grant_port_i[i]);
-      if (shadow[i][j] > 0) shadow[i][j]--;
+      if (shadow[i][j] > 0) begin
+        shadow[i][j]--;
+      end else begin
+        note.cycle = rz_tb_pkg::now() - 1;
+        note.port  = j;
+        shared.unexpected_notes[i].push_back(note);
+        if (stale[i][j] > 0) stale[i][j]--;
+        else
+          shared.fail($sformatf(
+                      "input %0d: grant for output %0d finds SH(j) = 0 with no stale count", i, j));
+      end
     end
     bound_open[i] = tready_i[i] && !resync_i[i];
     waiting[i] = tvalid_i[i] && !tready_i[i];
@@ -115,29 +147,42 @@ module rz_sys_occupancy
       taken_kind[i] = kind;
       taken_port[i] = port;
       taken_count[i] = int'(word[15:0]);
+      taken_waited[i] = waited[i];
     end
+  endfunction
+
+  // A discard beyond the count is a stale-grant event when the excess is
+  // within the grants served while it waited, and an underflow otherwise
+  function automatic void apply_discard(int i);
+    int j;
+    int excess;
+    j = taken_port[i];
+    excess = taken_count[i] - occupancy[i][j];
+    if (excess > 0 && excess <= taken_waited[i]) begin
+      shared.stale_grant_events++;
+    end else if (excess > 0) begin
+      shared.fail($sformatf(
+                  "input %0d: discard of %0d cells from VOQ %0d holding %0d, %0d grants while it waited",
+                  i,
+                  taken_count[i],
+                  j,
+                  occupancy[i][j],
+                  taken_waited[i]
+                  ));
+    end
+    occupancy[i][j] = (excess > 0) ? 0 : occupancy[i][j] - taken_count[i];
   endfunction
 
   // Discard, then serve, then arrival, for the reports of one serve cycle
   always @(posedge clk_i) begin
     int j;
+    bit manager_reset;
     if (rst_ni !== 1'b1) begin
       clear();
     end else begin
       for (int i = 0; i < N_PORTS; i++) begin
-        if (taken[i] && taken_kind[i] == KIND_DISCARD) begin
-          j = taken_port[i];
-          if (taken_count[i] > occupancy[i][j])
-            shared.fail($sformatf(
-                        "input %0d: discard of %0d cells from VOQ %0d holding %0d",
-                        i,
-                        taken_count[i],
-                        j,
-                        occupancy[i][j]
-                        ));
-          occupancy[i][j] = (taken_count[i] > occupancy[i][j]) ? 0 :
-              occupancy[i][j] - taken_count[i];
-        end
+        manager_reset = manager_rst_ni[i] !== 1'b1;
+        if (taken[i] && taken_kind[i] == KIND_DISCARD) apply_discard(i);
         if (grant_valid_i[i]) begin
           j = int'(grant_port_i[i]);
           if (occupancy[i][j] == 0)
@@ -149,16 +194,46 @@ module rz_sys_occupancy
           occupancy[i][j] += taken_count[i];
         end
         taken[i] = 0;
+
+        if (was_waiting[i] && grant_valid_i[i] && int'(grant_port_i[i]) == report_port(i))
+          waited[i]++;
         if (tvalid_i[i] && tready_i[i]) take_report(i, tdata_i[i], resync_i[i]);
-        shadow_cycle(i);
+        if (!(tvalid_i[i] && !tready_i[i])) waited[i] = 0;
+        was_waiting[i] = tvalid_i[i] && !tready_i[i];
+
+        if (manager_reset) begin
+          // The manager ignores grants and sends nothing while in reset
+          for (int k = 0; k < N_PORTS; k++) begin
+            shadow[i][k] = 0;
+            stale[i][k]  = occupancy[i][k];
+          end
+          bound_open[i] = 0;
+          waiting[i] = 0;
+          in_reset[i] = 1;
+        end else begin
+          if (in_reset[i]) begin
+            for (int k = 0; k < N_PORTS; k++) shared.stale_at_reset += stale[i][k];
+            in_reset[i] = 0;
+          end
+          shadow_cycle(i);
+        end
       end
     end
-    foreach (occupancy[i, j]) shared.occupancy[i][j] = occupancy[i][j];
+    foreach (occupancy[i, j]) begin
+      shared.occupancy[i][j] = occupancy[i][j];
+      shared.stale[i][j] = stale[i][j];
+    end
   end
 
   // A count report rising in this cycle lies within the range of the line-card
   // specification, section 7.3, taken from U(j) and SH(j) at its start: an
   // arrival from 1 to U - SH, a discard from max(SH - U, 1) to SH
+  function automatic int unreported_cells(int i, int j);
+    int cells;
+    cells = shared.queued[i][j] - shared.counted_grants(i, j);
+    return (cells < 0) ? 0 : cells;
+  endfunction
+
   function automatic void check_count(int i);
     logic [31:0] word;
     int          kind;
@@ -170,8 +245,7 @@ module rz_sys_occupancy
     kind = int'(word[31:29]);
     j    = int'(word[24:17]);
     if (j >= N_PORTS || (kind != KIND_ARRIVAL && kind != KIND_DISCARD)) return;
-    unreported = shared.queued[i][j] - shared.pending_grants[i][j];
-    if (unreported < 0) unreported = 0;
+    unreported = unreported_cells(i, j);
     if (kind == KIND_ARRIVAL) begin
       low  = 1;
       high = unreported - shadow[i][j];
@@ -192,18 +266,21 @@ module rz_sys_occupancy
                   ));
   endfunction
 
-  // A reported cell is queued on its line card and not yet granted, and a
-  // count change is reported within the bound while tready stays high.
-  // Checked between edges, after every model has taken the cycle.
+  // A count change is reported within the bound while tready stays high.
+  // The scheduler counts no cell that its line card does not queue, beyond
+  // the discard the card owes and the counts its reset left behind. A grant
+  // for a flushed cell counts toward the discard owed until it is retired
+  // as stale, so the owed discard is taken before the clamp of U(j). Checked
+  // between edges, after every model has taken the cycle.
   always @(negedge clk_i) begin
     int difference;
+    int counted_now;
+    int owed_discard;
     if (rst_ni === 1'b1) begin
       for (int i = 0; i < N_PORTS; i++) begin
         if (tvalid_i[i] && !waiting[i]) check_count(i);
         for (int j = 0; j < N_PORTS; j++) begin
-          difference = shared.queued[i][j] - shared.pending_grants[i][j];
-          if (difference < 0) difference = 0;
-          difference -= shadow[i][j];
+          difference = unreported_cells(i, j) - shadow[i][j];
           if (!bound_open[i] || counted[i][j] || difference == 0) unreported[i][j] = -1;
           if (difference != 0 && unreported[i][j] < 0) unreported[i][j] = shared.cycle + 1;
           if (unreported[i][j] >= 0 && shared.cycle - unreported[i][j] > REPORT_BOUND) begin
@@ -216,13 +293,23 @@ module rz_sys_occupancy
                         ));
             unreported[i][j] = -1;
           end
-          if (occupancy[i][j] + shared.pending_grants[i][j] > shared.queued[i][j])
+
+          counted_now = occupancy[i][j] - stale[i][j];
+          if (taken[i] && taken_kind[i] == KIND_DISCARD && taken_port[i] == j)
+            counted_now -= (taken_count[i] > counted_now) ? counted_now : taken_count[i];
+          owed_discard = shadow[i][j] - (shared.queued[i][j] - shared.counted_grants(i, j));
+          if (owed_discard < 0) owed_discard = 0;
+          if (counted_now + shared.counted_grants(i, j) > shared.queued[i][j] + owed_discard)
             shared.fail($sformatf(
-                        "input %0d: scheduler counts %0d cells for output %0d with %0d grants pending, line card queues %0d",
+                        "input %0d: scheduler counts %0d cells for output %0d with %0d grants pending, %0d stale and %0d owed as discards, line card queues %0d",
                         i,
                         occupancy[i][j],
                         j,
-                        shared.pending_grants[i][j],
+                        shared.counted_grants(
+                            i, j
+                        ),
+                        stale[i][j],
+                        owed_discard,
                         shared.queued[i][j]
                         ));
         end
