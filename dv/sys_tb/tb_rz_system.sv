@@ -886,8 +886,13 @@ module tb_rz_system;
                       ));
       end
       default: begin
+        // A late acknowledgment raises LATE_ACK and nothing else
         if (fabric_env.expected_errors[rz_tb_pkg::ERR_LATE_ACK] == 0)
           shared.fail("no acknowledgment came late");
+        for (int e = 0; e < rz_tb_pkg::ERR_COUNT; e++) begin
+          if (e != rz_tb_pkg::ERR_LATE_ACK && scheduler_errors_expected(e) != 0)
+            shared.fail($sformatf("the stalls call for error bit %0d", e));
+        end
       end
     endcase
 
