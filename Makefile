@@ -173,6 +173,23 @@ SLANG_UNROLL := --unroll-limit 1000000
 elab: $(ELAB_PARTS)
 	$(call verdicts,$(ELAB_PARTS))
 
+# Large builds of both blocks
+# The two parts run one after the other whatever the job count, because
+# each needs many gigabytes of its own.
+ELAB_LARGE_PARTS := elab-scheduler-large elab-lc-large
+
+.PHONY: elab-large elab-scheduler-large
+
+elab-large:
+	+@$(MAKE) --no-print-directory elab-scheduler-large
+	+@$(MAKE) --no-print-directory elab-lc-large
+	$(call verdicts,$(ELAB_LARGE_PARTS))
+
+elab-scheduler-large:
+	@mkdir -p $(BUILD)/elab
+	$(call part,$@,yosys -q -l $(BUILD)/elab/large.log -p "read_slang $(SLANG_UNROLL) \
+	  -f rtl/rz_large.f --top rz_top; script syn/elab_checks.ys")
+
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(call part,$@,yosys -q -l $(BUILD)/elab/$*.log -p "read_slang $(SLANG_UNROLL) \
