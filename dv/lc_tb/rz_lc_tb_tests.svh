@@ -407,8 +407,10 @@ task automatic test_lossless_no_drop();
   set_class(1, 1, 0, ALPHA_ONE, 1);
   set_enable(1);
   shared.slot_len = MIN_SLOT_LEN;
+  // The buffer takes longer to fill in a larger build, so the congested run
+  // grows with CELLS
   traffic(100, 0, 0, 32'h23, '1);
-  wait_cycles(12000);
+  wait_cycles(12000 * CELLS / 1024);
   finish_test(0);
   figure($sformatf("lossless_drops_delay_%0d", delay), $sformatf("%0d", shared.lossless_drops));
   figure($sformatf("lossless_headroom_delay_%0d", delay), $sformatf("%0d", headroom));
