@@ -508,35 +508,66 @@ error. An arrival report can rise in B + 2.
 7.4 Head reports
 ----------------
 
-A head report for output j is owed after every dequeue or flush step that
-leaves the output nonempty. The owed bit is marked in the cycle after the
-dequeue commit, so the report can rise from P + 4. Its VALUE is the oldest stamp among
-the head cells of the nonempty class queues of output j at the start of some
-cycle from t - 4 to t, where t is the cycle in which tvalid rises. Stamp a is
-older than stamp b when (b - a) modulo 2^17 is between 1 and 2^16 - 1. When
-the head stamps of one output in such a cycle do not lie within 2^16 - 1 slots
-of each other, VALUE can be any of them. When output j is empty in the
-cycle in which its head report is built, up to 4 cycles before it would rise,
-the owed head report is cleared and none is sent. An enqueue to an empty
-output owes no head report, because the scheduler stamps the arrival itself.
+A dequeue or flush step committed in cycle P + 2 that leaves output j
+nonempty makes a head report owed for j from P + 4. After a resync report is
+accepted in cycle a, every output that is nonempty at the start of a + 1 owes
+a head report from a + 1. An enqueue to an empty output owes no head report,
+because the scheduler stamps the arrival itself.
+
+The VALUE of a head report whose m_rep_tvalid_o rises in cycle t is the
+oldest stamp among the head cells of the nonempty class queues of output j at
+the start of some cycle s from t - 4 to t. Stamp a is older than stamp b when
+(b - a) modulo 2^17 is between 1 and 2^16 - 1. When the head stamps of one
+output in cycle s do not lie within 2^16 - 1 slots of each other, VALUE can be
+any of them. A head report therefore never carries the stamp of a cell that
+left its queue before cycle t - 4.
+
+An owed head report is sent by a head report for j whose cycle s is P + 3 or
+later, P + 3 being the first cycle whose state no longer holds the dequeued
+cell. An owed report of a resync is sent by any head report for j that rises
+after a. One head report can send several owed reports of its output. A head
+report built from an earlier state, such as one that rises in the cycle of
+the commit, leaves the report owed, and a later head report must follow. A
+head report for j rises only when j owes one at the start of some cycle from
+t - 4 to t. An owed head report is dropped, and none is sent for it, once
+output j is empty at the start of a cycle.
 
 7.5 Report selection and bound
 ------------------------------
 
 At most one report rises per cycle. A round-robin pointer over the outputs
-picks the next output with a report owed at or after the pointer, sends one
-report for it, and moves past it. For one output a count report goes before
-a head report, so an output that owes both sends its count at one visit and
-its head at a later one. The cycle in which a report rises after its output
-is picked is left to the implementation, within the bound below and the rules
-of sections 7.3, 7.4 and 7.6. A testbench checks each report against the
-states that those sections give for its rising cycle, not the order of
-outputs.
+picks the next output with a report owed at or after the pointer, sends its
+reports, and moves past it. For one output a count report goes before a head
+report, so an output that owes both sends its count report and then its head
+report. The cycle in which a report rises after its output is picked is left
+to the implementation, within the bounds below and the rules of sections 7.3,
+7.4 and 7.6. A testbench checks each report against the states that those
+sections give for its rising cycle, not the order of outputs.
 
-While m_rep_tready_i is high and rep_resync_i is low, a difference between
-U(j) and SH(j) that exists at the start of cycle c is reported no later than
-cycle c + REPORT_BOUND = c + 2 x N_OUTPUTS + 8, unless it vanishes earlier.
-No bound is given for head reports.
+The bounds apply while m_rep_tready_i is high and rep_resync_i is low. They
+are listed in the following table, with c the cycle at whose start the
+obligation stands.
+
+===========  ==================  ============================================
+Report       Bound               Obligation
+===========  ==================  ============================================
+Count        REPORT_BOUND =      A difference between U(j) and SH(j) at the
+             2 x N_OUTPUTS + 8   start of c is reported no later than
+                                 c + REPORT_BOUND, unless it vanishes earlier
+Head         HEAD_BOUND =        A head report owed at the start of c is sent
+             2 x N_OUTPUTS + 16  no later than c + HEAD_BOUND, unless it is
+                                 dropped earlier
+===========  ==================  ============================================
+
+HEAD_BOUND is 48 cycles in the small build, 144 in the large build and 20 in
+the formal build. Every cycle in which a difference stands is an obligation
+of its own. The obligation of cycle c is met once the count reports of its
+kind for j that are accepted from c on add up to the difference at the start
+of c, and it vanishes once U(j) - SH(j) no longer has its sign, so a count
+report that leaves part of the difference unreported does not restart its
+wait. A head report is sent in the sense of section 7.4, so under
+back-to-back dequeues of one output, as in a flush, a head report with a
+current stamp still rises at least every HEAD_BOUND cycles.
 
 7.6 Resynchronization
 ---------------------
