@@ -510,8 +510,8 @@ error. An arrival report can rise in B + 2.
 
 A dequeue or flush step committed in cycle P + 2 that leaves output j
 nonempty makes a head report owed for j from P + 4. After a resync report is
-accepted in cycle a, every output that is nonempty at the start of a + 1 owes
-a head report from a + 1. An enqueue to an empty output owes no head report,
+accepted in cycle a, every output that is nonempty at the start of a owes a
+head report from a + 1. An enqueue to an empty output owes no head report,
 because the scheduler stamps the arrival itself.
 
 The VALUE of a head report whose m_rep_tvalid_o rises in cycle t is the
@@ -527,10 +527,14 @@ later, P + 3 being the first cycle whose state no longer holds the dequeued
 cell. An owed report of a resync is sent by any head report for j that rises
 after a. One head report can send several owed reports of its output. A head
 report built from an earlier state, such as one that rises in the cycle of
-the commit, leaves the report owed, and a later head report must follow. A
-head report for j rises only when j owes one at the start of some cycle from
-t - 4 to t. An owed head report is dropped, and none is sent for it, once
-output j is empty at the start of a cycle.
+the commit, leaves the report owed, and a later head report must follow.
+
+A head report for j rises only when j owes one at the start of some cycle
+from t - 4 to t, or when a dequeue or flush step of j has committed in or
+after cycle t' - 4, t' being the rising cycle of the previous head report for
+j. The second case allows one further head report after a report whose state
+may not include that commit. An owed head report is dropped, and none is sent
+for it, once output j is empty at the start of a cycle.
 
 7.5 Report selection and bound
 ------------------------------
