@@ -882,8 +882,10 @@ task automatic test_random_traffic();
   shared.tready_percent = rng.range(60, 100);
   shared.release_max_delay = rng.range(4, 200);
   for (int phase = 0; phase < 8; phase++) begin
+    // Phases grow with CELLS, so that the large build fills its buffer and
+    // reuses released addresses as the small build does
     traffic(rng.range(20, 100), 0, N_OUTPUTS - 1, '1, '1);
-    wait_cycles(rng.range(500, 2000));
+    wait_cycles(rng.range(500, 2000) * CELLS / 1024);
     action = rng.below(6);
     j = rng.below(N_OUTPUTS);
     case (action)
