@@ -541,11 +541,13 @@ for it, once output j is empty at the start of a cycle.
 
 At most one report rises per cycle. A round-robin pointer over the outputs
 picks the next output with a report owed at or after the pointer, sends its
-reports, and moves past it. For one output a count report goes before a head
-report, so an output that owes both sends its count report and then its head
-report. The cycle in which a report rises after its output is picked is left
-to the implementation, within the bounds below and the rules of sections 7.3,
-7.4 and 7.6. A testbench checks each report against the states that those
+reports, and moves past it, so an output that owes a count report and a head
+report can send both at one visit. Their order is free, except that no head
+report for j rises in a cycle at whose start SH(j) is 0 and U(j) is above 0.
+The scheduler drops a head report for an empty VOQ, so the arrival goes first
+there. The cycle in which a report rises after its output is picked is left to
+the implementation, within the bounds below and the rules of sections 7.3, 7.4
+and 7.6. A testbench checks each report against the states that those
 sections give for its rising cycle, not the order of outputs.
 
 The bounds apply while m_rep_tready_i is high and rep_resync_i is low. They
