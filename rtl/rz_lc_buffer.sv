@@ -74,30 +74,122 @@ module rz_lc_buffer
   end
 
   // ---------------------------------------------------------------------------
-  // Ownership and the release check
+  // Ownership words
   // ---------------------------------------------------------------------------
-  // The check reads the bit as it stands at the start of the cycle. A set for
-  // the same address in the same cycle comes from a dequeue that the release
-  // preceded, so the release is an error and the set still takes effect.
-  logic [CELLS-1:0] owned;
-  logic             join_cell;
+  // Builds below 128 cells split their cells over two words, so that every
+  // build has a word address.
+  localparam int WORD_W = (CELLS >= 128) ? 64 : CELLS / 2;
+  localparam int WORDS = CELLS / WORD_W;
+  localparam int BIT_W = $clog2(WORD_W);
+  localparam int WORD_ADDR_W = $clog2(WORDS);
 
-  assign join_cell            = release_pop && owned[release_head];
-  assign events.release_error = release_pop && !owned[release_head];
+  logic [      WORDS-1:0] word_valid;
+  logic                   set_valid_q;
+  logic                   set_written_q;
+  logic [     ADDR_W-1:0] set_addr_q;
+  logic                   check_read;
+  logic [WORD_ADDR_W-1:0] check_read_word;
+  logic                   check_word_valid_q;
+  logic [     WORD_W-1:0] check_word;
+  logic                   check_forward;
+  logic                   owned_head;
+  logic                   own_write;
+  logic [     ADDR_W-1:0] own_write_addr;
+  logic [WORD_ADDR_W-1:0] own_write_word;
+  logic [     WORD_W-1:0] own_write_bit;
+  logic [     WORD_W-1:0] own_write_data;
+  logic [     WORD_W-1:0] own_write_mask;
+  logic                   join_cell;
+
+  // Dequeue sets, written in the next cycle
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      set_valid_q   <= 1'b0;
+      set_written_q <= 1'b0;
+    end else begin
+      set_valid_q   <= depart.valid;
+      set_written_q <= set_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (depart.valid) begin
+      set_addr_q <= depart.addr;
+    end
+  end
+
+  // The E cycle before a check reads the word of the entry that the check
+  // will take, which is the FIFO head, or the incoming release when the FIFO
+  // is empty.
+  assign check_read = cfg.enq_phase && ((release_count != '0) || release_push);
+  assign check_read_word = (release_count != '0) ? release_head[ADDR_W-1:BIT_W]
+                                                 : s_rel_addr_i[ADDR_W-1:BIT_W];
+
+  always_ff @(posedge clk_i) begin
+    if (check_read) begin
+      check_word_valid_q <= word_valid[check_read_word];
+    end
+  end
+
+  // Release check
+  // The check sees the ownership at the start of the cycle. The set written
+  // in the cycle of the read is forwarded, because the read may miss it. A
+  // set in the cycle of the check comes from a dequeue that the release
+  // preceded, so the release is an error and the set still takes effect.
+  assign check_forward = set_written_q && (set_addr_q == release_head);
+  assign owned_head = check_forward || (check_word_valid_q && check_word[release_head[BIT_W-1:0]]);
+  assign join_cell = release_pop && owned_head;
+  assign events.release_error = release_pop && !owned_head;
+
+  // Ownership writes, sets in E cycles and clears in D cycles
+  // Every check writes its clear, passed or failed, so that the write enable
+  // does not wait for the read data. A failed check finds its bit clear.
+  // The first set of a word since reset writes the whole word, because the
+  // register file is not cleared.
+  assign own_write = set_valid_q || release_pop;
+  assign own_write_addr = set_valid_q ? set_addr_q : release_head;
+  assign own_write_word = own_write_addr[ADDR_W-1:BIT_W];
+  assign own_write_bit = WORD_W'(1) << own_write_addr[BIT_W-1:0];
+  assign own_write_data = set_valid_q ? own_write_bit : '0;
+  assign own_write_mask = (set_valid_q && !word_valid[own_write_word]) ? '1 : own_write_bit;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      owned <= '0;
-    end else begin
-      for (int a = 0; a < CELLS; a++) begin
-        if (depart.valid && (depart.addr == ADDR_W'(a))) begin
-          owned[a] <= 1'b1;
-        end else if (join_cell && (release_head == ADDR_W'(a))) begin
-          owned[a] <= 1'b0;
-        end
-      end
+      word_valid <= '0;
+    end else if (set_valid_q) begin
+      word_valid[own_write_word] <= 1'b1;
     end
   end
+
+  rz_lc_regfile #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_ownership (
+      .clk_i  (clk_i),
+      .ren_i  (check_read),
+      .raddr_i(check_read_word),
+      .rdata_o(check_word),
+      .wen_i  (own_write),
+      .waddr_i(own_write_word),
+      .wdata_i(own_write_data),
+      .wmask_i(own_write_mask)
+  );
+
+`ifndef RZ_LC_ASAP7_MACROS
+  // Ownership view
+  // The checkers and the formal harness read every bit as it stands at the
+  // start of the cycle, which is the model's word, zero while not valid,
+  // with a set waiting for its write. It reads the model's array, which the
+  // macros do not have.
+  logic [CELLS-1:0] owned;
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_owned
+    assign owned[w*WORD_W+:WORD_W] =
+        (word_valid[w] ? u_ownership.memory[w] : '0)
+      | ((set_valid_q && (set_addr_q[ADDR_W-1:BIT_W] == WORD_ADDR_W'(w)))
+         ? (WORD_W'(1) << set_addr_q[BIT_W-1:0]) : '0);
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Bump counter and free count

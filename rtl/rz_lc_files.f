@@ -10,6 +10,7 @@ rtl/rz_lc_pg_if.sv
 rtl/rz_lc_flush_if.sv
 rtl/rz_lc_event_if.sv
 rtl/rz_lc_ram.sv
+rtl/rz_lc_regfile.sv
 rtl/rz_lc_admit.sv
 rtl/rz_lc_buffer.sv
 rtl/rz_lc_queue.sv

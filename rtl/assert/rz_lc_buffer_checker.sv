@@ -7,7 +7,11 @@ module rz_lc_buffer_checker
 #(
     parameter  int CELLS          = 8192,
     parameter  int PREFETCH_DEPTH = 2,
+    parameter  int WORD_W         = 64,
     localparam int ADDR_W         = $clog2(CELLS),
+    localparam int WORDS          = CELLS / WORD_W,
+    localparam int BIT_W          = $clog2(WORD_W),
+    localparam int WORD_ADDR_W    = $clog2(WORDS),
     localparam int CNT_W          = ADDR_W + 1,
     localparam int RELEASE_W      = $clog2(RELEASE_FIFO_DEPTH),
     localparam int PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1)
@@ -30,9 +34,26 @@ module rz_lc_buffer_checker
     input logic              release_error_i,
 
     // Internal state
-    input logic [       RELEASE_W:0] release_count_i,
-    input logic                      release_pop_i,
-    input logic [         CELLS-1:0] owned_i,
+    input logic [RELEASE_W:0] release_count_i,
+    input logic               release_pop_i,
+    input logic [  CELLS-1:0] owned_i,
+    input logic               join_cell_i,
+
+    // Ownership pipeline
+    input logic [      WORDS-1:0] word_valid_i,
+    input logic                   set_valid_i,
+    input logic                   set_written_i,
+    input logic [     ADDR_W-1:0] set_addr_i,
+    input logic                   check_read_i,
+    input logic [WORD_ADDR_W-1:0] check_read_word_i,
+    input logic                   check_forward_i,
+    input logic                   owned_head_i,
+    input logic                   own_write_i,
+    input logic [WORD_ADDR_W-1:0] own_write_word_i,
+    input logic [     WORD_W-1:0] own_write_data_i,
+    input logic [     WORD_W-1:0] own_write_mask_i,
+
+    // Free list
     input logic                      bump_done_i,
     input logic [PREFETCH_CNT_W-1:0] prefetch_count_i,
     input logic [         CNT_W-1:0] ram_count_i,
@@ -80,6 +101,7 @@ module rz_lc_buffer_checker
   // ---------------------------------------------------------------------------
   logic [CELLS-1:0] free_shadow;
   logic [CELLS-1:0] owned_shadow;
+  logic [WORDS-1:0] set_words;
   logic [CNT_W-1:0] free_shadow_count;
   logic             joins;
 
@@ -89,6 +111,7 @@ module rz_lc_buffer_checker
     if (!rst_ni) begin
       free_shadow       <= '1;
       owned_shadow      <= '0;
+      set_words         <= '0;
       free_shadow_count <= CNT_W'(CELLS);
     end else begin
       if (take_i) begin
@@ -99,7 +122,8 @@ module rz_lc_buffer_checker
         owned_shadow[checked_addr] <= 1'b0;
       end
       if (depart_valid_i) begin
-        owned_shadow[depart_addr_i] <= 1'b1;
+        owned_shadow[depart_addr_i]              <= 1'b1;
+        set_words[depart_addr_i[ADDR_W-1:BIT_W]] <= 1'b1;
       end
       free_shadow_count <= free_shadow_count + CNT_W'(joins) - CNT_W'(take_i);
     end
@@ -181,30 +205,135 @@ module rz_lc_buffer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       depart_valid_i |-> !free_shadow[depart_addr_i]);
 
+  // ---------------------------------------------------------------------------
+  // Ownership pipeline
+  // ---------------------------------------------------------------------------
+  logic [     WORD_W-1:0] set_bit;
+  logic [     WORD_W-1:0] head_bit;
+  logic [      WORDS-1:0] pending_word;
+  logic [     ADDR_W-1:0] depart_addr_q;
+  logic                   read_q;
+  logic [WORD_ADDR_W-1:0] read_word_q;
+
+  assign set_bit      = WORD_W'(1) << set_addr_i[BIT_W-1:0];
+  assign head_bit     = WORD_W'(1) << checked_addr[BIT_W-1:0];
+  assign pending_word = set_valid_i ? (WORDS'(1) << set_addr_i[ADDR_W-1:BIT_W]) : '0;
+
+  always_ff @(posedge clk_i) begin
+    depart_addr_q <= depart_addr_i;
+    read_q        <= check_read_i;
+    read_word_q   <= check_read_word_i;
+  end
+
+  a_check_sees_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check |-> owned_head_i == owned_shadow[checked_addr]);
+
+  a_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_cell_i == joins);
+
+  a_read_before_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check |-> read_q && (read_word_q == checked_addr[ADDR_W-1:BIT_W]));
+
+  a_read_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_read_i |=> check);
+
+  a_read_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_read_i |-> enq_phase_i);
+
+  a_set_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) depart_valid_i |=> set_valid_i);
+
+  a_set_from_depart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |-> $past(depart_valid_i));
+
+  a_set_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      set_valid_i |-> set_addr_i == depart_addr_q);
+
+  a_forward_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check && set_written_i && (set_addr_i == checked_addr) |-> check_forward_i && owned_head_i);
+
+  a_write_one_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_valid_i && check));
+
+  a_write_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_write_i == (set_valid_i || check));
+
+  a_set_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      set_valid_i |-> (own_write_word_i == set_addr_i[ADDR_W-1:BIT_W])
+                   && (own_write_data_i == set_bit)
+                   && (own_write_mask_i == (word_valid_i[set_addr_i[ADDR_W-1:BIT_W]] ? set_bit
+                                                                                    : '1)));
+
+  a_clear_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check |-> (own_write_word_i == checked_addr[ADDR_W-1:BIT_W])
+             && (own_write_data_i == '0) && (own_write_mask_i == head_bit));
+
+  // A word is valid once the write of its first set is done
+  a_word_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (word_valid_i | pending_word) == set_words);
+
+  c_forward :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && check_forward_i);
+
+  c_read_meets_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      check_read_i && set_valid_i && (check_read_word_i == set_addr_i[ADDR_W-1:BIT_W]));
+
+  c_first_set_of_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      set_valid_i && !word_valid_i[set_addr_i[ADDR_W-1:BIT_W]]);
+
+  c_check_meets_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      check && depart_valid_i && (depart_addr_i == checked_addr));
+
+  c_every_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) word_valid_i == '1);
+
 endmodule
 
 bind rz_lc_buffer rz_lc_buffer_checker #(
     .CELLS         (CELLS),
-    .PREFETCH_DEPTH(PREFETCH_DEPTH)
+    .PREFETCH_DEPTH(PREFETCH_DEPTH),
+    .WORD_W        (WORD_W)
 ) u_buffer_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .enq_phase_i     (cfg.enq_phase),
-    .s_rel_tvalid_i  (s_rel_tvalid_i),
-    .s_rel_tready_o  (s_rel_tready_o),
-    .s_rel_addr_i    (s_rel_addr_i),
-    .take_i          (alloc.take),
-    .alloc_addr_i    (alloc.addr),
-    .free_count_i    (alloc.free_count),
-    .depart_valid_i  (depart.valid),
-    .depart_addr_i   (depart.addr),
-    .release_error_i (events.release_error),
-    .release_count_i (release_count),
-    .release_pop_i   (release_pop),
-    .owned_i         (owned),
-    .bump_done_i     (bump_done),
-    .prefetch_count_i(prefetch_count),
-    .ram_count_i     (ram_count),
-    .ram_req_i       (ram_req),
-    .ram_we_i        (join_pending)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .enq_phase_i      (cfg.enq_phase),
+    .s_rel_tvalid_i   (s_rel_tvalid_i),
+    .s_rel_tready_o   (s_rel_tready_o),
+    .s_rel_addr_i     (s_rel_addr_i),
+    .take_i           (alloc.take),
+    .alloc_addr_i     (alloc.addr),
+    .free_count_i     (alloc.free_count),
+    .depart_valid_i   (depart.valid),
+    .depart_addr_i    (depart.addr),
+    .release_error_i  (events.release_error),
+    .release_count_i  (release_count),
+    .release_pop_i    (release_pop),
+    .owned_i          (owned),
+    .join_cell_i      (join_cell),
+    .word_valid_i     (word_valid),
+    .set_valid_i      (set_valid_q),
+    .set_written_i    (set_written_q),
+    .set_addr_i       (set_addr_q),
+    .check_read_i     (check_read),
+    .check_read_word_i(check_read_word),
+    .check_forward_i  (check_forward),
+    .owned_head_i     (owned_head),
+    .own_write_i      (own_write),
+    .own_write_word_i (own_write_word),
+    .own_write_data_i (own_write_data),
+    .own_write_mask_i (own_write_mask),
+    .bump_done_i      (bump_done),
+    .prefetch_count_i (prefetch_count),
+    .ram_count_i      (ram_count),
+    .ram_req_i        (ram_req),
+    .ram_we_i         (join_pending)
 );

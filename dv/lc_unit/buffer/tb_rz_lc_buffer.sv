@@ -102,11 +102,13 @@ module tb_rz_lc_buffer
   // ---------------------------------------------------------------------------
   int              bump_model;
   int              free_model;
-  int              free_order     [    $];
-  int              release_fifo   [    $];
-  bit              owned_model    [CELLS];
-  int              queued         [    $];
-  int              held           [    $];
+  int              free_order       [    $];
+  int              release_fifo     [    $];
+  bit              owned_model      [CELLS];
+  longint          depart_cycle     [CELLS];
+  int              join_count       [CELLS];
+  int              queued           [    $];
+  int              held             [    $];
   longint unsigned rng_state;
   longint          cycle;
   longint          checks;
@@ -114,6 +116,9 @@ module tb_rz_lc_buffer
   longint          joins;
   longint          release_errors;
   longint          tready_low;
+  longint          rel_transfers;
+  longint          forward_checks;
+  longint          neighbour_checks;
   string           test_name;
   string           seed_name;
 
@@ -154,7 +159,8 @@ module tb_rz_lc_buffer
     queued.delete();
     held.delete();
     for (int a = 0; a < CELLS; a++) begin
-      owned_model[a] = 1'b0;
+      owned_model[a]  = 1'b0;
+      depart_cycle[a] = -8;
     end
   endfunction
 
@@ -177,13 +183,20 @@ module tb_rz_lc_buffer
 
       if (!enq_phase && release_fifo.size() > 0) begin
         int head;
-        head = release_fifo.pop_front();
+        int neighbour;
+        head      = release_fifo.pop_front();
+        neighbour = head ^ 1;
         expect_equal(event_bus.release_error, !owned_model[head], "release_error");
+        if (depart_cycle[head] == cycle - 2) forward_checks++;
+        if (depart_cycle[neighbour] == cycle - 2 || (depart_valid && depart_addr == neighbour)) begin
+          neighbour_checks++;
+        end
         if (owned_model[head]) begin
           owned_model[head] = 1'b0;
           free_order.push_back(head);
           free_model++;
           joins++;
+          join_count[head]++;
         end else begin
           release_errors++;
         end
@@ -204,12 +217,14 @@ module tb_rz_lc_buffer
       end
 
       if (depart_valid) begin
-        owned_model[depart_addr] = 1'b1;
+        owned_model[depart_addr]  = 1'b1;
+        depart_cycle[depart_addr] = cycle;
       end
 
       if (rel_valid && rel_ready) begin
         release_fifo.push_back(int'(rel_addr));
         rel_accepted = 1'b1;
+        rel_transfers++;
       end
     end
   end
@@ -221,6 +236,7 @@ module tb_rz_lc_buffer
   int unsigned depart_percent;
   int unsigned release_percent;
   int unsigned bogus_percent;
+  int unsigned recent_percent;
   bit          rel_pending;
   bit          rel_accepted;
 
@@ -253,7 +269,10 @@ module tb_rz_lc_buffer
         rel_pending = 1'b1;
       end else if (held.size() > 0) begin
         int pick;
-        pick        = int'(next_random(held.size()));
+        pick = int'(next_random(held.size()));
+        if (recent_percent > 0 && next_random(100) < recent_percent) begin
+          pick = held.size() - 1;
+        end
         rel_addr    = ADDR_W'(held[pick]);
         rel_pending = 1'b1;
         held.delete(pick);
@@ -275,6 +294,7 @@ module tb_rz_lc_buffer
     depart_percent  = depart_p;
     release_percent = release_p;
     bogus_percent   = bogus_p;
+    recent_percent  = 0;
     repeat (cycles) drive_cycle();
   endtask
 
@@ -363,22 +383,217 @@ module tb_rz_lc_buffer
     idle(8);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Ownership hazards
+  // ---------------------------------------------------------------------------
+  // Called at a falling edge; returns at the falling edge of the next cycle
+  // of the given phase
+  task automatic wait_phase(bit enq);
+    @(negedge clk);
+    while (enq_phase != enq) @(negedge clk);
+  endtask
+
+  // Called at a falling edge in a D cycle; returns at the next falling edge
+  task automatic dequeue(int address);
+    int index[$];
+    if (enq_phase) fail("testbench dequeue outside a D cycle");
+    index = queued.find_first_index(x) with (x == address);
+    if (index.size() == 0) fail($sformatf("testbench dequeue of %0d, not queued", address));
+    queued.delete(index[0]);
+    depart_valid = 1'b1;
+    depart_addr  = ADDR_W'(address);
+    @(negedge clk);
+    depart_valid = 1'b0;
+  endtask
+
+  // Called at a falling edge; holds tvalid for the given number of transfers
+  // and returns at the falling edge after the last
+  task automatic send_releases(int address, int count);
+    longint target;
+    target    = rel_transfers + count;
+    rel_valid = 1'b1;
+    rel_addr  = ADDR_W'(address);
+    @(negedge clk);
+    while (rel_transfers < target) @(negedge clk);
+    rel_valid    = 1'b0;
+    rel_accepted = 1'b0;
+  endtask
+
+  // Expected error counts come from the cases as constructed: a check finds
+  // the bit set only after a dequeue of the address since reset and before
+  // its release.
+  task automatic hazard_cases();
+    longint errors_before;
+    longint joins_before;
+    longint forward_before;
+    longint neighbour_before;
+
+    // Releases of addresses never allocated
+    apply_reset();
+    errors_before = release_errors;
+    send_releases(CELLS - 1, 1);
+    send_releases(3, 1);
+    idle(4);
+    expect_equal(release_errors - errors_before, 2, "errors of addresses never allocated");
+
+    traffic(16, 100, 0, 0, 0);
+    idle(2);
+    forward_before   = forward_checks;
+    neighbour_before = neighbour_checks;
+
+    // First set of a word, with a check of its neighbour in the next cycle
+    errors_before    = release_errors;
+    wait_phase(1'b0);
+    dequeue(0);
+    send_releases(1, 1);
+    idle(4);
+    expect_equal(release_errors - errors_before, 1, "error of the neighbour never dequeued");
+
+    // Release of the address dequeued in the cycle before
+    wait_phase(1'b0);
+    dequeue(2);
+    send_releases(2, 1);
+    idle(4);
+    expect_equal(owned_model[2], 0, "address 2 freed by its release");
+
+    // A set and a check on one word in consecutive cycles
+    wait_phase(1'b0);
+    dequeue(4);
+    idle(3);
+    wait_phase(1'b0);
+    dequeue(5);
+    send_releases(4, 1);
+    idle(4);
+    expect_equal(owned_model[4], 0, "address 4 freed while its neighbour is set");
+    expect_equal(owned_model[5], 1, "address 5 set beside the check");
+
+    // Duplicate releases back to back, one of them after a delay and one
+    // forwarded
+    errors_before = release_errors;
+    wait_phase(1'b0);
+    dequeue(6);
+    idle(3);
+    send_releases(6, 2);
+    idle(4);
+    wait_phase(1'b0);
+    dequeue(7);
+    send_releases(7, 2);
+    idle(4);
+    send_releases(5, 1);
+    idle(4);
+    expect_equal(release_errors - errors_before, 2, "errors of the duplicate releases");
+    expect_equal(forward_checks - forward_before >= 2, 1, "forwarded checks");
+    expect_equal(neighbour_checks - neighbour_before >= 2, 1, "checks beside a set");
+
+    // Releases after a reset of addresses held before it, with the first set
+    // of their word in between
+    for (int a = 0; a < 8; a++) begin
+      int index[$];
+      index = queued.find_first_index(x) with (x == a);
+      if (index.size() > 0) begin
+        wait_phase(1'b0);
+        dequeue(a);
+      end
+    end
+    idle(4);
+    apply_reset();
+    traffic(4, 100, 0, 0, 0);
+    take = 1'b0;
+    wait_phase(1'b0);
+    dequeue(0);
+    errors_before = release_errors;
+    joins_before  = joins;
+    for (int a = 1; a < 8; a++) begin
+      send_releases(a, 1);
+    end
+    send_releases(0, 1);
+    idle(16);
+    expect_equal(release_errors - errors_before, 7, "errors of addresses held before reset");
+    expect_equal(joins - joins_before, 1, "join of the address dequeued after reset");
+  endtask
+
+  // Random traffic that mostly releases the address dequeued last
+  task automatic hazard_random();
+    apply_reset();
+    take_percent    = 80;
+    depart_percent  = 80;
+    release_percent = 90;
+    bogus_percent   = 5;
+    recent_percent  = 70;
+    repeat (RANDOM_CYCLES / 2) drive_cycle();
+    recent_percent = 0;
+    idle(16);
+  endtask
+
+  // Every address set, checked and freed twice, first as a release of the
+  // address dequeued in the cycle before, then in reverse order from a full
+  // buffer. Then every address is held across a reset and released.
+  task automatic every_word();
+    apply_reset();
+    traffic(2 * CELLS + 8, 100, 0, 0, 0);
+    for (int a = 0; a < CELLS; a++) begin
+      wait_phase(1'b0);
+      dequeue(a);
+      rel_valid = 1'b1;
+      rel_addr  = ADDR_W'(a);
+      @(negedge clk);
+      rel_valid    = 1'b0;
+      rel_accepted = 1'b0;
+    end
+    idle(8);
+    expect_equal(free_model, CELLS, "free count after the forwarded releases");
+
+    traffic(2 * CELLS + 8, 100, 0, 0, 0);
+    for (int a = 0; a < CELLS; a++) begin
+      wait_phase(1'b0);
+      dequeue(a);
+    end
+    for (int a = CELLS - 1; a >= 0; a--) begin
+      send_releases(a, 1);
+    end
+    idle(8);
+    for (int a = 0; a < CELLS; a++) begin
+      expect_equal(join_count[a], 2, $sformatf("joins of address %0d", a));
+    end
+
+    traffic(2 * CELLS + 8, 100, 0, 0, 0);
+    for (int a = 0; a < CELLS; a++) begin
+      wait_phase(1'b0);
+      dequeue(a);
+    end
+    apply_reset();
+    for (int a = 0; a < CELLS; a++) begin
+      send_releases(a, 1);
+    end
+    idle(8);
+    expect_equal(free_model, CELLS, "free count after the releases across reset");
+    expect_equal(joins, 2 * CELLS, "joins of the whole test");
+  endtask
+
   initial begin
     longint unsigned hash;
 
-    cycle          = 0;
-    checks         = 0;
-    allocations    = 0;
-    joins          = 0;
-    release_errors = 0;
-    tready_low     = 0;
-    take           = 1'b0;
-    depart_valid   = 1'b0;
-    depart_addr    = '0;
-    rel_valid      = 1'b0;
-    rel_addr       = '0;
-    rel_pending    = 1'b0;
-    rel_accepted   = 1'b0;
+    cycle            = 0;
+    checks           = 0;
+    allocations      = 0;
+    joins            = 0;
+    release_errors   = 0;
+    tready_low       = 0;
+    rel_transfers    = 0;
+    forward_checks   = 0;
+    neighbour_checks = 0;
+    recent_percent   = 0;
+    for (int a = 0; a < CELLS; a++) begin
+      join_count[a] = 0;
+    end
+    take         = 1'b0;
+    depart_valid = 1'b0;
+    depart_addr  = '0;
+    rel_valid    = 1'b0;
+    rel_addr     = '0;
+    rel_pending  = 1'b0;
+    rel_accepted = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "buffer_all";
     if (!$value$plusargs("SEED=%s", seed_name)) seed_name = "first_light";
     hash = 64'hcbf2_9ce4_8422_2325;
@@ -397,11 +612,17 @@ module tb_rz_lc_buffer
       "buffer_starved": starved();
       "buffer_random": random_mix();
       "buffer_reset": reset_restart();
+      "buffer_hazards": begin
+        hazard_cases();
+        hazard_random();
+      end
+      "buffer_words": every_word();
       "buffer_all": begin
         order_and_drain();
         meeting_cases();
         starved();
         random_mix();
+        hazard_cases();
         reset_restart();
       end
       default: fail($sformatf("unknown test %s", test_name));
@@ -413,6 +634,7 @@ module tb_rz_lc_buffer
     $display("checks: %0d, cycles: %0d, allocations: %0d, joins: %0d, release errors: %0d", checks,
              cycle, allocations, joins, release_errors);
     $display("cycles with s_rel_tready_o low: %0d", tready_low);
+    $display("forwarded checks: %0d, checks beside a set: %0d", forward_checks, neighbour_checks);
     $display("TEST PASSED");
     $finish;
   end
