@@ -31,8 +31,9 @@ export SDC_FILE           = $(SYN_DIR)/constraints.sdc
 # -----------------------------------------------------------------------------
 # RAM macros
 # -----------------------------------------------------------------------------
-# rz_lc_ram tiles every RAM with this macro. The macros have no GDS view.
-LC_MACROS = fakeram7_2048x39
+# rz_lc_ram tiles its RAMs with fakeram7_2048x39 and rz_lc_regfile with
+# fakeregfile_128x64. The macros have no GDS view.
+LC_MACROS = fakeram7_2048x39 fakeregfile_128x64
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(LC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -45,8 +46,6 @@ export MACRO_PLACE_HALO = 2 2
 # Units above the platform's keep size stay as hierarchy, so that cells and
 # flip-flops can be counted per unit.
 export SYNTH_HDL_FRONTEND    = slang
-# The ownership loop runs once per cell, 8,192 times in the large build, over
-# the front end's default limit of 4,000.
 export SYNTH_SLANG_ARGS      = --allow-toplevel-iface-ports --unroll-limit=16384
 export SYNTH_ARGS            = -noabc
 export SYNTH_HIERARCHICAL    = 1
