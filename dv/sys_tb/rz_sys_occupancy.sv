@@ -44,16 +44,27 @@ module rz_sys_occupancy
   int        waited      [N_PORTS];
   bit        was_waiting [N_PORTS];
 
-  // Line-card shadow of the same counts, and the bound on unreported changes
+  // Line-card shadow of the same counts
   int        shadow      [N_PORTS] [N_PORTS];
-  longint    unreported  [N_PORTS] [N_PORTS];
   bit        bound_open  [N_PORTS];
-  bit        counted     [N_PORTS] [N_PORTS];
   bit        waiting     [N_PORTS];
 
+  // Count obligations: every cycle in which U(j) and SH(j) differ owes that
+  // difference, met by the count reports of its kind accepted from then on.
+  // Cells reported are summed per kind, arrival first.
+  typedef struct {
+    longint cycle;
+    int     cells;
+    longint base;
+  } obligation_t;
+
+  obligation_t obligations[N_PORTS] [N_PORTS] [$];
+  int          owed_sign  [N_PORTS] [N_PORTS];
+  longint      reported   [N_PORTS] [N_PORTS] [2];
+
   // Counts that a manager's reset leaves at the scheduler
-  int        stale       [N_PORTS] [N_PORTS];
-  bit        in_reset    [N_PORTS];
+  int          stale      [N_PORTS] [N_PORTS];
+  bit          in_reset   [N_PORTS];
 
   initial begin
     shared = sys_env();
@@ -63,11 +74,13 @@ module rz_sys_occupancy
   function automatic void clear();
     foreach (taken[i]) taken[i] = 0;
     foreach (occupancy[i, j]) begin
-      occupancy[i][j]  = 0;
-      shadow[i][j]     = 0;
-      unreported[i][j] = -1;
-      counted[i][j]    = 0;
-      stale[i][j]      = 0;
+      occupancy[i][j]   = 0;
+      shadow[i][j]      = 0;
+      stale[i][j]       = 0;
+      owed_sign[i][j]   = 0;
+      reported[i][j][0] = 0;
+      reported[i][j][1] = 0;
+      obligations[i][j].delete();
     end
     foreach (bound_open[i]) begin
       bound_open[i] = 0;
@@ -91,7 +104,6 @@ module rz_sys_occupancy
     int                 kind;
     int                 j;
     int                 count;
-    for (int k = 0; k < N_PORTS; k++) counted[i][k] = 0;
     if (grant_valid_i[i]) begin
       j = int'(grant_port_i[i]);
       if (shadow[i][j] > 0) begin
@@ -118,7 +130,7 @@ module rz_sys_occupancy
     end else if (j < N_PORTS && (kind == KIND_ARRIVAL || kind == KIND_DISCARD)) begin
       shadow[i][j] = (kind == KIND_ARRIVAL) ? shadow[i][j] + count :
           (count > shadow[i][j]) ? 0 : shadow[i][j] - count;
-      counted[i][j] = 1;
+      reported[i][j][kind] += count;
     end
   endfunction
 
@@ -266,8 +278,39 @@ module rz_sys_occupancy
                   ));
   endfunction
 
-  // A count change is reported within the bound while tready stays high.
-  // The scheduler counts no cell that its line card does not queue, beyond
+  // A count obligation is met within the bound while tready stays high. It
+  // vanishes once the difference loses its sign.
+  function automatic void check_obligations(int i, int j, int difference);
+    obligation_t entry;
+    int          sign;
+    int          kind;
+    sign = (difference > 0) ? 1 : (difference < 0) ? -1 : 0;
+    if (!bound_open[i] || sign != owed_sign[i][j]) obligations[i][j].delete();
+    owed_sign[i][j] = sign;
+    if (!bound_open[i] || sign == 0) return;
+    kind = (sign > 0) ? KIND_ARRIVAL : KIND_DISCARD;
+    entry.cycle = shared.cycle + 1;
+    entry.cells = (sign > 0) ? difference : -difference;
+    entry.base = reported[i][j][kind];
+    obligations[i][j].push_back(entry);
+    for (int k = obligations[i][j].size() - 1; k >= 0; k--) begin
+      entry = obligations[i][j][k];
+      if (reported[i][j][kind] - entry.base >= entry.cells) begin
+        obligations[i][j].delete(k);
+      end else if (shared.cycle - entry.cycle > REPORT_BOUND) begin
+        shared.fail($sformatf(
+                    "input %0d: %0d cells for output %0d owed since cycle %0d and not reported",
+                    i,
+                    entry.cells,
+                    j,
+                    entry.cycle
+                    ));
+        obligations[i][j].delete(k);
+      end
+    end
+  endfunction
+
+  // Count obligations, and the scheduler counts no cell that its line card does not queue, beyond
   // the discard the card owes and the counts its reset left behind. A grant
   // for a flushed cell counts toward the discard owed until it is retired
   // as stale, so the owed discard is taken before the clamp of U(j). Checked
@@ -281,18 +324,7 @@ module rz_sys_occupancy
         if (tvalid_i[i] && !waiting[i]) check_count(i);
         for (int j = 0; j < N_PORTS; j++) begin
           difference = unreported_cells(i, j) - shadow[i][j];
-          if (!bound_open[i] || counted[i][j] || difference == 0) unreported[i][j] = -1;
-          if (difference != 0 && unreported[i][j] < 0) unreported[i][j] = shared.cycle + 1;
-          if (unreported[i][j] >= 0 && shared.cycle - unreported[i][j] > REPORT_BOUND) begin
-            shared.fail($sformatf(
-                        "input %0d: count change of output %0d unreported since cycle %0d, %0d cells",
-                        i,
-                        j,
-                        unreported[i][j],
-                        difference
-                        ));
-            unreported[i][j] = -1;
-          end
+          check_obligations(i, j, difference);
 
           counted_now = occupancy[i][j] - stale[i][j];
           if (taken[i] && taken_kind[i] == KIND_DISCARD && taken_port[i] == j)
