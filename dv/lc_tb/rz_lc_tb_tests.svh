@@ -407,8 +407,10 @@ task automatic test_lossless_no_drop();
   set_class(1, 1, 0, ALPHA_ONE, 1);
   set_enable(1);
   shared.slot_len = MIN_SLOT_LEN;
+  // The buffer takes longer to fill in a larger build, so the congested run
+  // grows with CELLS
   traffic(100, 0, 0, 32'h23, '1);
-  wait_cycles(12000);
+  wait_cycles(12000 * CELLS / 1024);
   finish_test(0);
   figure($sformatf("lossless_drops_delay_%0d", delay), $sformatf("%0d", shared.lossless_drops));
   figure($sformatf("lossless_headroom_delay_%0d", delay), $sformatf("%0d", headroom));
@@ -880,8 +882,10 @@ task automatic test_random_traffic();
   shared.tready_percent = rng.range(60, 100);
   shared.release_max_delay = rng.range(4, 200);
   for (int phase = 0; phase < 8; phase++) begin
+    // Phases grow with CELLS, so that the large build fills its buffer and
+    // reuses released addresses as the small build does
     traffic(rng.range(20, 100), 0, N_OUTPUTS - 1, '1, '1);
-    wait_cycles(rng.range(500, 2000));
+    wait_cycles(rng.range(500, 2000) * CELLS / 1024);
     action = rng.below(6);
     j = rng.below(N_OUTPUTS);
     case (action)
