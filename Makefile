@@ -141,8 +141,10 @@ CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(
 .PHONY: test-large test-header test-lc-header test-model test-runs test-half-max-traces test-half-max-random \
         test-polling coverage-merge coverage-lc formal-proofs mutant-report mutant-equivalence
 
-# The N = 64 build and its runs are the longest chain, so they start first
-ci: test-large $(TEST_BUILDS_SMALL) $(CI_PARTS)
+# Make starts the prerequisites in this order as job slots free. The N = 64
+# chain and the long single jobs come first, and the mutant rows before the
+# product builds, so that the last jobs to start are short test runs.
+ci: test-large mutant-equivalence formal-proofs $(MUTANT_RUNS) $(TEST_BUILDS_SMALL) $(CI_PARTS)
 	$(call verdicts,$(CI_PARTS))
 
 # -----------------------------------------------------------------------------

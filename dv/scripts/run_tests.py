@@ -30,7 +30,9 @@ jobserver the C++ compile of a build takes its slots from make.
 
 import argparse
 import concurrent.futures as futures
+import glob
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -52,6 +54,13 @@ VERILATOR_FLAGS = [
 # at time 0 and the coverage set-up) sits in the __Slow files, which compile
 # at -O0.
 CXX_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# A testbench that calls all of its tests from one initial block becomes one
+# coroutine of tens of thousands of lines, which the compiler takes minutes to
+# optimize. Its file compiles at -O0 and without the precompiled header, which
+# holds -O1 code. That file builds about eight times faster, and the tests of
+# such a testbench run up to half as long again.
+LONG_INITIAL_LINES = 20000
+INITIAL_RE = re.compile(r"VlCoroutine \w+___eval_initial__\w+\(")
 LARGE_FLAGS = ["--output-split-cfuncs", "1000"]
 LARGE_PORTS = 64
 # A large build compiles with at most this many jobs of its own, outside any
@@ -175,6 +184,37 @@ def run_measured(cmd, cwd, log):
     return process.returncode, usage.ru_maxrss, usage.ru_utime + usage.ru_stime
 
 
+def has_long_initial(path):
+    start = None
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle):
+            if start is not None and line.startswith("}"):
+                if number - start > LONG_INITIAL_LINES:
+                    return True
+                start = None
+            elif INITIAL_RE.match(line):
+                start = number
+    return False
+
+
+def makefile_of(out, tb_top):
+    # The generated makefile, or one that includes it and names the objects
+    # of long initial processes
+    generated = f"V{tb_top}.mk"
+    slow = [os.path.basename(path)[:-4] + ".o"
+            for path in sorted(glob.glob(os.path.join(out, f"V{tb_top}___024root__*.cpp")))
+            if not path.endswith("__Slow.cpp") and has_long_initial(path)]
+    if not slow:
+        return generated
+    name = f"V{tb_top}__initial.mk"
+    lines = [f"include {generated}"]
+    for obj in slow:
+        lines += [f"{obj}: override OPT_FAST := -O0", f"{obj}: override VK_PCH_I_FAST :="]
+    with open(os.path.join(out, name), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return name
+
+
 def build(build_root, key, jobs, covered, mutant=False):
     tb_top = key[0]
     out = build_dir(build_root, key, covered)
@@ -192,15 +232,16 @@ def build(build_root, key, jobs, covered, mutant=False):
                 *sources(key),
                 "--Mdir", out, "-o", tb_top]
     # Without -j the compile joins the jobserver of the calling make
-    compile_cmd = ["make", "-C", out, "-f", f"V{tb_top}.mk", *CXX_OPT,
-                   *([] if shared else ["-j", str(jobs)])]
+    jobs_option = [] if shared else ["-j", str(jobs)]
     start = time.time()
     peak_kb = 0
     cpu = 0.0
     log_path = os.path.join(out, "build.log")
     with open(log_path, "w", encoding="utf-8") as log:
         code = 1
-        for cmd in (verilate, compile_cmd):
+        for step in ("verilate", "compile"):
+            cmd = verilate if step == "verilate" else [
+                "make", "-C", out, "-f", makefile_of(out, tb_top), *CXX_OPT, *jobs_option]
             log.write("$ " + shlex.join(cmd) + "\n")
             log.flush()
             code, peak, seconds = run_measured(cmd, ROOT, log)
