@@ -48,8 +48,13 @@ def main():
     events = sum(count for kind, count in model.checked.items() if not kind.endswith("cycles"))
     detail = ", ".join(f"{kind} {count}" for kind, count in sorted(model.checked.items()))
     verdict = "PASS" if model.passed() else "FAIL"
+    figures = model.figures
     print(f"check_lc_trace: {verdict} {args.trace}: {events} events checked ({detail}), "
           f"{model.mismatch_count} mismatches, end cycle {trace.end}")
+    print(f"check_lc_trace: count report latency max {figures['count latency max']} of bound "
+          f"{trace.params.report_bound} over {figures['count cells reported']} cells, "
+          f"head report latency max {figures['head latency max']} over "
+          f"{figures['head reports']} reports")
     return 0 if model.passed() else 1
 
 

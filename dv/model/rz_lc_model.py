@@ -21,6 +21,13 @@ Where the specification leaves a point open, the model reads it as follows.
 * The scheduler's own count is lowered by a grant in the cycle before the
   GRANT line, and its stale-grant margin counts the grants from the report's
   rising cycle to the cycle before its acceptance.
+* A difference between U(j) and SH(j) is counted in cells, each timed from
+  the first cycle at whose start it stands. A move of the difference toward 0
+  takes the oldest cells first. A report accepted in a cycle is applied before
+  the other changes of that cycle, because its count was taken at the start
+  of its rising cycle.
+* The report bound runs while m_rep_tready_i is high and rep_resync_i is low.
+  Cells that stand when it starts to run are timed from that cycle.
 * An owed head report must have been sent by the end of the trace when the
   trace ends with tready high, resync low and U(j) = SH(j), and it was owed
   for more than twice the report bound.
@@ -319,6 +326,8 @@ class Model:
         self.checked = defaultdict(int)
         self.responses = []
         self.descriptors = []
+        self.figures = {"count latency max": 0, "count cells reported": 0,
+                        "head latency max": 0, "head reports": 0}
         self._reset_state()
 
     def _mismatch(self, cycle, kind, text):
@@ -384,7 +393,7 @@ class Model:
         self.sched = [0] * p.n_outputs
         self.open_report = None
         self.last_accept = None
-        self.waiting = {}
+        # cycles from which head reports are owed, oldest first
         self.head_owed = {}
         # owed head reports that the block may clear, because the output was
         # empty since they were owed
@@ -399,6 +408,9 @@ class Model:
         self.touched = set()
         self.head_changed = set()
         self.bound_live = False
+        self.diff = {}
+        self.standing = {}
+        self.report_move = {}
         self.deadlines = []
         self.head_log = {}
 
@@ -717,6 +729,7 @@ class Model:
             if self.opens_settle(event.args[0]):
                 self.settle_until = t + CFG_SETTLE
         settling = t <= self.settle_until
+        self._bound_start(t, levels)
 
         # level outputs of this cycle
         tready = int(enq_phase and not settling)
@@ -922,10 +935,12 @@ class Model:
         self.deq_out[t + 1] = (addr, j, c, source, stamp, int(kind == "flush"))
         if kind == "flush":
             self.flush_cycles[j].append(t)
+        if not self.q_out[j]:
+            return
         if j in self.head_optional:
             self.head_optional.discard(j)
-            self.head_owed[j] = t + 1
-        self.head_owed.setdefault(j, t + 1)
+            self.head_owed.pop(j, None)
+        self.head_owed.setdefault(j, []).append(t + 2)
 
     def _compare_response(self, t, predicted, seen):
         if predicted is not None:
@@ -997,24 +1012,21 @@ class Model:
             self.sched[j] = min(self.sched[j] + count, REP_COUNT_MAX)
 
         # report bound, on the outputs whose U or SH changed
-        bound_live = bool(levels["RTREADY"] and not resync)
-        if bound_live != self.bound_live:
-            self.bound_live = bound_live
-            self.waiting.clear()
-            self.deadlines.clear()
-            self.touched = set(range(p.n_outputs)) if bound_live else set()
-        for j in self.touched if bound_live else ():
-            if self.u_of(j) == self.sh[j]:
-                self.waiting.pop(j, None)
-            elif j not in self.waiting:
-                self._wait(j, t + 1)
+        if self.bound_live:
+            for j in self.touched:
+                self._bound_update(t, j)
+            while self.deadlines and self.deadlines[0][0] <= t:
+                _, j, since = heapq.heappop(self.deadlines)
+                cells = self.standing.get(j)
+                if cells and cells[0][0] <= since:
+                    self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]} "
+                                             f"differ by cells standing since cycle {since}, "
+                                             f"with no report by cycle {t}")
+                    total = sum(entry[1] for entry in cells)
+                    cells.clear()
+                    self._stand(j, total, t + 1)
         self.touched.clear()
-        while self.deadlines and self.deadlines[0][0] < t + 1:
-            _, j, since = heapq.heappop(self.deadlines)
-            if self.waiting.get(j) == since:
-                self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]} "
-                                         f"differ since cycle {since} with no report")
-                self._wait(j, t + 1)
+        self.report_move.clear()
 
         # head stamps for the start of the next cycle
         for j in self.head_changed:
@@ -1026,8 +1038,69 @@ class Model:
                 log.pop(0)
         self.head_changed.clear()
 
-    def _wait(self, j, since):
-        self.waiting[j] = since
+    # -------------------------------------------------------------------------
+    # Report bound
+    # -------------------------------------------------------------------------
+    # Each output keeps the cells of its difference D = U - SH as entries
+    # [since, cells], oldest first, with since the first cycle at whose start
+    # they stand. A move of D toward 0 takes the oldest cells, a move away
+    # from 0 adds cells standing from the next cycle. The report accepted in a
+    # cycle is applied before the other changes of that cycle.
+
+    def _bound_start(self, t, levels):
+        live = bool(levels["RTREADY"] and not levels["RESYNC"])
+        if live == self.bound_live:
+            return
+        self.bound_live = live
+        self.diff.clear()
+        self.standing.clear()
+        self.deadlines.clear()
+        if live:
+            for j in range(self.p.n_outputs):
+                d = self.u_of(j) - self.sh[j]
+                if d:
+                    self.diff[j] = d
+                    self._stand(j, abs(d), t)
+
+    def _bound_update(self, t, j):
+        d = self.diff.get(j, 0)
+        d = self._move(t, j, d, self.report_move.get(j, 0), True)
+        d = self._move(t, j, d, self.u_of(j) - self.sh[j] - d, False)
+        if d:
+            self.diff[j] = d
+        else:
+            self.diff.pop(j, None)
+
+    def _move(self, t, j, d, delta, reported):
+        if not delta:
+            return d
+        if not d or (d > 0) == (delta > 0):
+            self._stand(j, abs(delta), t + 1)
+            return d + delta
+        cells = self.standing[j]
+        gone = min(abs(delta), abs(d))
+        left = gone
+        while left:
+            entry = cells[0]
+            take = min(entry[1], left)
+            if reported:
+                self.figures["count cells reported"] += take
+                self.figures["count latency max"] = max(self.figures["count latency max"],
+                                                        t - entry[0])
+            entry[1] -= take
+            left -= take
+            if not entry[1]:
+                cells.popleft()
+        if abs(delta) > gone:
+            self._stand(j, abs(delta) - gone, t + 1)
+        return d + delta
+
+    def _stand(self, j, count, since):
+        cells = self.standing.setdefault(j, deque())
+        if cells and cells[-1][0] == since:
+            cells[-1][1] += count
+            return
+        cells.append([since, count])
         heapq.heappush(self.deadlines, (since + self.p.report_bound, j, since))
 
     def _head_values(self, j):
@@ -1074,11 +1147,18 @@ class Model:
         if self.resync_owed is not None and self.resync_owed < t:
             self._mismatch(t, "REP", f"report {data:#x} rises while resynchronization is owed")
         if kind == KIND_HEAD:
-            owed = self.head_owed.get(port)
-            if owed is None or owed > t:
+            owed = self.head_owed.get(port, [])
+            if not owed or owed[0] > t:
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
-            self.head_owed.pop(port, None)
-            self.head_optional.discard(port)
+            else:
+                self.figures["head reports"] += 1
+                self.figures["head latency max"] = max(self.figures["head latency max"],
+                                                       t - owed[0])
+            while owed and owed[0] <= t:
+                owed.pop(0)
+            if not owed:
+                self.head_owed.pop(port, None)
+                self.head_optional.discard(port)
             window = self._head_window(port, t)
             if all(values is None for values in window):
                 self._mismatch(t, "REP", f"head report for output {port}, empty from "
@@ -1124,12 +1204,13 @@ class Model:
             self.resync_open = False
             for k in range(p.n_outputs):
                 if self.q_out[k]:
-                    self.head_owed[k] = t
+                    self.head_owed[k] = [t]
             return
         if j >= p.n_outputs or kind == KIND_HEAD:
             return
         count = value & REP_COUNT_MAX
         self.touched.add(j)
+        before = self.sh[j]
         if kind == KIND_ARRIVAL:
             self.sh[j] = min(self.sh[j] + count, REP_COUNT_MAX)
             if not levels["RESYNC"]:
@@ -1147,10 +1228,9 @@ class Model:
                                              f"scheduler's count {self.sched[j]} beyond "
                                              f"{margin} stale grants")
                 self.sched[j] = max(self.sched[j] - count, 0)
+        self.report_move[j] = before - self.sh[j]
         self.grant_cycles[j] = [g for g in self.grant_cycles[j] if g >= t - 1]
         self.flush_cycles[j] = [f for f in self.flush_cycles[j] if f >= t - 1]
-        if j in self.waiting:
-            self._wait(j, t + 1)
 
     def _finish(self, end, levels):
         if self.open_report is not None and levels["RTREADY"]:
@@ -1160,6 +1240,6 @@ class Model:
         quiet = levels["RTREADY"] and not levels["RESYNC"]
         for j, owed in sorted(self.head_owed.items()):
             if quiet and j not in self.head_optional and self.u_of(j) == self.sh[j] \
-                    and end - owed > 2 * self.p.report_bound:
-                self._mismatch(end, "REP", f"head report for output {j} owed since {owed} "
+                    and end - owed[0] > 2 * self.p.report_bound:
+                self._mismatch(end, "REP", f"head report for output {j} owed since {owed[0]} "
                                            "never sent")

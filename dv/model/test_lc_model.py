@@ -284,11 +284,35 @@ def test_report_out_of_range_fails(cycle, old, new, text):
     assert any(m.cycle == cycle and text in m.text for m in model.mismatches), model.mismatches
 
 
-def test_head_report_from_p_plus_3():
-    # the dequeue commits in 23 and leaves stamps 9 and 12 queued
-    model = run_lines(change_report(case_lines("lc_reports.trace"), 27, "0x40000005",
-                                    24, "0x40000009"))
+def test_head_report_from_p_plus_4():
+    # the dequeue commits in 23 and leaves stamps 9 and 12 queued, so the
+    # owed bit is marked in 24 and the report can rise from 25
+    good = change_report(case_lines("lc_reports.trace"), 27, "0x40000005", 25, "0x40000009")
+    assert run_lines(good).passed()
+    early = change_report(case_lines("lc_reports.trace"), 27, "0x40000005", 24, "0x40000009")
+    assert [m.text for m in run_lines(early).mismatches] == \
+        ["head report for output 0 that is not owed"]
+
+
+def test_dequeue_that_empties_owes_no_head_report():
+    # the last cell of output 1 leaves at the commit of 67: a head report
+    # rising from 69 for it is not owed
+    lines = insert(case_lines("lc_reserve.trace"), "RVALID 71 0x40020000")
+    model = run_lines(insert(lines, "REP 71 0x40020000"))
+    assert [(m.cycle, m.text) for m in model.mismatches] == \
+        [(71, "head report for output 1 that is not owed")]
+
+
+def test_head_report_owed_again_after_a_report():
+    # the commit of 39 owes a report from 41 although one rose in 39, and the
+    # commit of 45 leaves one cell, so a report is owed from 47
+    lines = case_lines("lc_registers.trace")
+    model = run_lines(lines)
     assert model.passed(), model.mismatches
+    assert model.figures["head reports"] == 6
+    lines = [line for line in lines if line not in ("RVALID 47 0x40000000", "REP 47 0x40000000")]
+    assert [m.text for m in run_lines(lines).mismatches] == \
+        ["head report for output 0 owed since 47 never sent"]
 
 
 @pytest.mark.parametrize("cycle,value,text", [
@@ -325,6 +349,61 @@ def test_report_bound_fails():
              ("RVALID 31 0x1", "REP 31 0x1", "END 33")] + ["END 50"]
     model = run_lines(lines)
     assert any("with no report" in m.text for m in model.mismatches)
+
+
+def arrival_lines(reports, end, rtready=()):
+    # eight cells to output 0 accepted in 4, 6 to 18, committed in 6, 8 to 20,
+    # so U(0) - SH(0) gains a cell at the start of 7, 9 to 21
+    lines = ["PARAM 2 2 2 16", "RST 0 0", "RTREADY 0 1", "RST 2 1", "APBW 3 0x008 0x1 0xf 0"]
+    lines += [f"ETREADY {t} {1 - t % 2}" for t in range(2, end + 1)]
+    for k in range(8):
+        lines += [f"ENQ {4 + 2 * k} 0 0 0", f"RSP {6 + 2 * k} 0 0 {k}"]
+    for cycle, count in reports:
+        lines += [f"RVALID {cycle} {count:#x}", f"REP {cycle} {count:#x}"]
+    lines += [f"RTREADY {cycle} {value}" for cycle, value in rtready]
+    return sort_body(lines + [f"END {end}"])
+
+
+def bound_texts(model):
+    return [(m.cycle, m.text) for m in model.mismatches]
+
+
+def test_report_bound_per_cycle_of_difference():
+    # 3 cells in 18 cover the cells standing since 7, 9 and 11, the cell
+    # committed in 18 joins from 19, and the cell standing since 13 is
+    # reported in 25 = 13 + REPORT_BOUND
+    model = run_lines(arrival_lines([(18, 3), (25, 5)], 30))
+    assert model.passed(), model.mismatches
+    assert model.figures["count latency max"] == 12
+    assert model.figures["count cells reported"] == 8
+
+
+def test_report_bound_one_cycle_late_fails():
+    # a report in 18 restarts nothing: the cell standing since 13 is late in 26
+    model = run_lines(arrival_lines([(18, 3), (26, 5)], 30))
+    assert bound_texts(model) == [(25, "output 0: U 8 and SH 3 differ by cells standing since "
+                                       "cycle 13, with no report by cycle 25")]
+
+
+def test_repeated_partial_reports_fail():
+    # one cell every 10 cycles while a cell joins every 2 cycles: each report
+    # comes within the bound of the one before, and the cell standing since 11
+    # is still unreported in 23
+    reports = [(11 + 10 * k, 1) for k in range(8)]
+    model = run_lines(arrival_lines(reports, 90))
+    assert bound_texts(model)[0] == (23, "output 0: U 8 and SH 2 differ by cells standing since "
+                                         "cycle 11, with no report by cycle 23")
+
+
+def test_report_bound_only_while_tready_high():
+    # m_rep_tready_i low in 12 to 15: the cells standing at the start of 16
+    # are timed from 16, so one report of all 8 in 28 is in time
+    model = run_lines(arrival_lines([(28, 8)], 32, [(12, 0), (16, 1)]))
+    assert model.passed(), model.mismatches
+    assert model.figures["count latency max"] == 12
+    model = run_lines(arrival_lines([(29, 8)], 32, [(12, 0), (16, 1)]))
+    assert bound_texts(model) == [(28, "output 0: U 8 and SH 0 differ by cells standing since "
+                                       "cycle 16, with no report by cycle 28")]
 
 
 def resync_lines():
