@@ -8,9 +8,10 @@ register access, pause_o, irq_o and s_enq_tready_o value cycle by cycle.
 Reports are not predicted one by one, because the cycle in which a report
 rises is left to the implementation. Each count report is checked instead
 against the range that U(j) and SH(j) at the start of its rising cycle allow,
-each head report against the head stamps of the last five cycle starts, and
-every report against the scheduler's own count, the discard timing rule, the
-report bound and the resynchronization rules.
+each head report against the head stamps of the last five cycle starts and
+the head reports owed, and every report against the scheduler's own count,
+the discard timing rule, the report and head bounds and the resynchronization
+rules.
 
 Where the specification leaves a point open, the model reads it as follows.
 
@@ -21,16 +22,14 @@ Where the specification leaves a point open, the model reads it as follows.
 * The scheduler's own count is lowered by a grant in the cycle before the
   GRANT line, and its stale-grant margin counts the grants from the report's
   rising cycle to the cycle before its acceptance.
-* A difference between U(j) and SH(j) is counted in cells, each timed from
-  the first cycle at whose start it stands. A move of the difference toward 0
-  takes the oldest cells first. A report accepted in a cycle is applied before
-  the other changes of that cycle, because its count was taken at the start
-  of its rising cycle.
-* The report bound runs while m_rep_tready_i is high and rep_resync_i is low.
-  Cells that stand when it starts to run are timed from that cycle.
-* An owed head report must have been sent by the end of the trace when the
-  trace ends with tready high, resync low and U(j) = SH(j), and it was owed
-  for more than twice the report bound.
+* A count obligation is met, or vanishes, in time when the report or the
+  change that does it is made in the last cycle of the bound. A head
+  obligation dropped at an output that is empty at the start of the cycle
+  after the bound is dropped in time.
+* The bounds run while m_rep_tready_i is high and rep_resync_i is low, and an
+  obligation that stands when they start to run is timed from that cycle.
+* A head report is taken as built from the latest cycle of its window whose
+  head stamp it carries, and sends only the reports owed at its rising cycle.
 """
 
 import heapq
@@ -169,6 +168,7 @@ class Params:
         self.addr_w = (cells - 1).bit_length()
         self.cnt_mask = (1 << (self.addr_w + 1)) - 1
         self.report_bound = 2 * n_outputs + 8
+        self.head_bound = 2 * n_outputs + 16
 
     def __repr__(self):
         return (f"N_OUTPUTS {self.n_outputs}, N_CLASSES {self.n_classes}, "
@@ -277,6 +277,18 @@ def report_fields(data):
 
 
 Mismatch = namedtuple("Mismatch", "cycle kind text")
+
+
+class HeadOwed:
+    def __init__(self, owed, state, rise):
+        self.owed = owed
+        self.state = state
+        self.rise = rise
+        self.live = True
+        self.late = False
+
+    def __lt__(self, other):
+        return self.owed < other.owed
 Open = namedtuple("Open", "rise data")
 
 
@@ -393,11 +405,8 @@ class Model:
         self.sched = [0] * p.n_outputs
         self.open_report = None
         self.last_accept = None
-        # cycles from which head reports are owed, oldest first
         self.head_owed = {}
-        # owed head reports that the block may clear, because the output was
-        # empty since they were owed
-        self.head_optional = set()
+        self.head_owed_last = {}
         self.resync_owed = None
         self.resync_done = False
         self.resync_open = False
@@ -408,9 +417,9 @@ class Model:
         self.touched = set()
         self.head_changed = set()
         self.bound_live = False
-        self.diff = {}
-        self.standing = {}
-        self.report_move = {}
+        self.count_sum = {}
+        self.count_sign = {}
+        self.count_owed = {}
         self.deadlines = []
         self.head_log = {}
 
@@ -935,12 +944,8 @@ class Model:
         self.deq_out[t + 1] = (addr, j, c, source, stamp, int(kind == "flush"))
         if kind == "flush":
             self.flush_cycles[j].append(t)
-        if not self.q_out[j]:
-            return
-        if j in self.head_optional:
-            self.head_optional.discard(j)
-            self.head_owed.pop(j, None)
-        self.head_owed.setdefault(j, []).append(t + 2)
+        if self.q_out[j]:
+            self._owe_head(j, HeadOwed(t + 2, t + 1, 0))
 
     def _compare_response(self, t, predicted, seen):
         if predicted is not None:
@@ -1011,27 +1016,27 @@ class Model:
             j, count = self.pending_arrival
             self.sched[j] = min(self.sched[j] + count, REP_COUNT_MAX)
 
-        # report bound, on the outputs whose U or SH changed
+        # head reports dropped at an empty output
+        for j in self.head_changed:
+            if not self.q_out[j] and j in self.head_owed:
+                self._drop_head(t, j)
+
+        # report bounds, count obligations on the outputs whose U or SH changed
         if self.bound_live:
             for j in self.touched:
-                self._bound_update(t, j)
+                self._count_update(t, j)
             while self.deadlines and self.deadlines[0][0] <= t:
-                _, j, since = heapq.heappop(self.deadlines)
-                cells = self.standing.get(j)
-                if cells and cells[0][0] <= since:
-                    self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]} "
-                                             f"differ by cells standing since cycle {since}, "
-                                             f"with no report by cycle {t}")
-                    total = sum(entry[1] for entry in cells)
-                    cells.clear()
-                    self._stand(j, total, t + 1)
+                _, kind, j, item = heapq.heappop(self.deadlines)
+                if kind == "count":
+                    self._count_deadline(t, j, item)
+                elif item.live and not item.late:
+                    item.late = True
+                    self._mismatch(t, "REP", f"head report for output {j} owed from cycle "
+                                             f"{item.owed} not sent by cycle {t}")
         self.touched.clear()
-        self.report_move.clear()
 
         # head stamps for the start of the next cycle
         for j in self.head_changed:
-            if not self.q_out[j] and j in self.head_owed:
-                self.head_optional.add(j)
             log = self.head_log.setdefault(j, [])
             log.append((t + 1, self._head_values(j)))
             while len(log) > 1 and log[1][0] <= t - 3:
@@ -1039,69 +1044,96 @@ class Model:
         self.head_changed.clear()
 
     # -------------------------------------------------------------------------
-    # Report bound
+    # Report bounds
     # -------------------------------------------------------------------------
-    # Each output keeps the cells of its difference D = U - SH as entries
-    # [since, cells], oldest first, with since the first cycle at whose start
-    # they stand. A move of D toward 0 takes the oldest cells, a move away
-    # from 0 adds cells standing from the next cycle. The report accepted in a
-    # cycle is applied before the other changes of that cycle.
+    # A count obligation [c, target] of output j stands for the difference
+    # D = U - SH at the start of cycle c, and is met once the counts of its
+    # kind accepted for j reach target, which is their sum before c plus |D|.
+    # Only a cycle whose target exceeds the newest one is kept, because an
+    # older obligation with a higher target is due first.
 
     def _bound_start(self, t, levels):
         live = bool(levels["RTREADY"] and not levels["RESYNC"])
         if live == self.bound_live:
             return
         self.bound_live = live
-        self.diff.clear()
-        self.standing.clear()
+        self.count_sum.clear()
+        self.count_sign.clear()
+        self.count_owed.clear()
         self.deadlines.clear()
-        if live:
-            for j in range(self.p.n_outputs):
-                d = self.u_of(j) - self.sh[j]
-                if d:
-                    self.diff[j] = d
-                    self._stand(j, abs(d), t)
-
-    def _bound_update(self, t, j):
-        d = self.diff.get(j, 0)
-        d = self._move(t, j, d, self.report_move.get(j, 0), True)
-        d = self._move(t, j, d, self.u_of(j) - self.sh[j] - d, False)
-        if d:
-            self.diff[j] = d
-        else:
-            self.diff.pop(j, None)
-
-    def _move(self, t, j, d, delta, reported):
-        if not delta:
-            return d
-        if not d or (d > 0) == (delta > 0):
-            self._stand(j, abs(delta), t + 1)
-            return d + delta
-        cells = self.standing[j]
-        gone = min(abs(delta), abs(d))
-        left = gone
-        while left:
-            entry = cells[0]
-            take = min(entry[1], left)
-            if reported:
-                self.figures["count cells reported"] += take
-                self.figures["count latency max"] = max(self.figures["count latency max"],
-                                                        t - entry[0])
-            entry[1] -= take
-            left -= take
-            if not entry[1]:
-                cells.popleft()
-        if abs(delta) > gone:
-            self._stand(j, abs(delta) - gone, t + 1)
-        return d + delta
-
-    def _stand(self, j, count, since):
-        cells = self.standing.setdefault(j, deque())
-        if cells and cells[-1][0] == since:
-            cells[-1][1] += count
+        if not live:
             return
-        cells.append([since, count])
-        heapq.heappush(self.deadlines, (since + self.p.report_bound, j, since))
+        for j in range(self.p.n_outputs):
+            self._count_update(t - 1, j)
+        for j, owed in self.head_owed.items():
+            for item in owed:
+                self._head_deadline(j, item, max(item.owed, t))
+
+    def _count_update(self, t, j):
+        d = self.u_of(j) - self.sh[j]
+        sign = (d > 0) - (d < 0)
+        owed = self.count_owed.setdefault(j, deque())
+        reported = self.count_sum.setdefault(j, [0, 0])[self.count_sign.get(j, 0) < 0]
+        while owed and owed[0][1] <= reported:
+            self.figures["count latency max"] = max(self.figures["count latency max"],
+                                                    t - owed[0][0])
+            owed.popleft()
+        if sign != self.count_sign.get(j, 0):
+            owed.clear()
+            self.count_sign[j] = sign
+        if not sign:
+            return
+        target = self.count_sum[j][sign < 0] + abs(d)
+        if not owed or target > owed[-1][1]:
+            owed.append([t + 1, target])
+            heapq.heappush(self.deadlines, (t + 1 + self.p.report_bound, "count", j, t + 1))
+
+    def _count_deadline(self, t, j, since):
+        owed = self.count_owed.get(j)
+        if not owed or owed[0][0] > since:
+            return
+        self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]}, the "
+                                 f"difference of cycle {since} with no report by cycle {t}")
+        while owed and owed[0][0] <= since:
+            owed.popleft()
+
+    # A head obligation is owed from cycle owed, and only a report rising from
+    # then on sends it. A dequeue's is sent by a report built from the start of
+    # cycle state or later, a resync's by any report rising in cycle rise or
+    # later. The cycle from which a report was built is taken as the latest
+    # cycle of its window whose head stamp it carries.
+
+    def _owe_head(self, j, item):
+        self.head_owed.setdefault(j, []).append(item)
+        if self.bound_live:
+            self._head_deadline(j, item, item.owed)
+
+    def _head_deadline(self, j, item, since):
+        heapq.heappush(self.deadlines, (since + self.p.head_bound, "head", j, item))
+
+    def _drop_head(self, t, j):
+        for item in self.head_owed.pop(j):
+            item.live = False
+            if item.owed <= t:
+                self.head_owed_last[j] = t
+
+    def _send_head(self, t, j, built):
+        owed = self.head_owed.get(j, [])
+        for item in list(owed):
+            if item.owed <= t and t >= item.rise and built >= item.state:
+                item.live = False
+                owed.remove(item)
+                self.head_owed_last[j] = t
+                self.figures["head reports"] += 1
+                self.figures["head latency max"] = max(self.figures["head latency max"],
+                                                       t - item.owed)
+        if not owed:
+            self.head_owed.pop(j, None)
+
+    def _head_owes(self, j, t):
+        if any(item.owed <= t for item in self.head_owed.get(j, ())):
+            return True
+        return self.head_owed_last.get(j, -10) >= t - 4
 
     def _head_values(self, j):
         stamps = self.head_stamps(j)
@@ -1113,15 +1145,15 @@ class Model:
         return set(stamps)
 
     def _head_window(self, j, t):
-        """Head values at the start of each cycle from t - 4 to t."""
+        """(cycle, head values) at the start of each cycle from t - 4 to t."""
         window = []
-        for start, values in reversed(self.head_log.get(j, ())):
-            if start <= t:
-                window.append(values)
-                if start <= t - 4:
-                    break
-        else:
-            window.append(None)
+        log = self.head_log.get(j, ())
+        for s in range(t - 4, t + 1):
+            values = None
+            for start, logged in log:
+                if start <= s:
+                    values = logged
+            window.append((s, values))
         return window
 
     def _check_rise(self, t, data):
@@ -1147,27 +1179,20 @@ class Model:
         if self.resync_owed is not None and self.resync_owed < t:
             self._mismatch(t, "REP", f"report {data:#x} rises while resynchronization is owed")
         if kind == KIND_HEAD:
-            owed = self.head_owed.get(port, [])
-            if not owed or owed[0] > t:
+            if not self._head_owes(port, t):
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
-            else:
-                self.figures["head reports"] += 1
-                self.figures["head latency max"] = max(self.figures["head latency max"],
-                                                       t - owed[0])
-            while owed and owed[0] <= t:
-                owed.pop(0)
-            if not owed:
-                self.head_owed.pop(port, None)
-                self.head_optional.discard(port)
             window = self._head_window(port, t)
-            if all(values is None for values in window):
+            if all(values is None for _, values in window):
                 self._mismatch(t, "REP", f"head report for output {port}, empty from "
                                          f"cycle {t - 4} to {t}")
                 return
-            if not any(values is not None and value in values for values in window):
-                oldest = sorted(min(values) for values in window if values is not None)
+            built = [s for s, values in window if values is not None and value in values]
+            if not built:
+                oldest = sorted(min(values) for _, values in window if values is not None)
                 self._mismatch(t, "REP", f"head report for output {port} stamp {value}, "
                                          f"model {oldest} from cycle {t - 4} to {t}")
+                return
+            self._send_head(t, port, built[-1])
             return
 
         # count range of the start of the rising cycle
@@ -1204,13 +1229,14 @@ class Model:
             self.resync_open = False
             for k in range(p.n_outputs):
                 if self.q_out[k]:
-                    self.head_owed[k] = [t]
+                    self._owe_head(k, HeadOwed(t + 1, -1, t + 1))
             return
         if j >= p.n_outputs or kind == KIND_HEAD:
             return
         count = value & REP_COUNT_MAX
         self.touched.add(j)
-        before = self.sh[j]
+        if self.bound_live:
+            self.count_sum.setdefault(j, [0, 0])[kind == KIND_DISCARD] += count
         if kind == KIND_ARRIVAL:
             self.sh[j] = min(self.sh[j] + count, REP_COUNT_MAX)
             if not levels["RESYNC"]:
@@ -1228,7 +1254,6 @@ class Model:
                                              f"scheduler's count {self.sched[j]} beyond "
                                              f"{margin} stale grants")
                 self.sched[j] = max(self.sched[j] - count, 0)
-        self.report_move[j] = before - self.sh[j]
         self.grant_cycles[j] = [g for g in self.grant_cycles[j] if g >= t - 1]
         self.flush_cycles[j] = [f for f in self.flush_cycles[j] if f >= t - 1]
 
@@ -1237,9 +1262,3 @@ class Model:
             self._mismatch(end, "REP", f"report {self.open_report.data:#x} still waits at END")
         for cycle in sorted(self.deq_out):
             self._mismatch(cycle, "DEQ", f"descriptor {self.deq_out[cycle]} after END")
-        quiet = levels["RTREADY"] and not levels["RESYNC"]
-        for j, owed in sorted(self.head_owed.items()):
-            if quiet and j not in self.head_optional and self.u_of(j) == self.sh[j] \
-                    and end - owed[0] > 2 * self.p.report_bound:
-                self._mismatch(end, "REP", f"head report for output {j} owed since {owed[0]} "
-                                           "never sent")

@@ -295,12 +295,12 @@ def test_head_report_from_p_plus_4():
 
 
 def test_dequeue_that_empties_owes_no_head_report():
-    # the last cell of output 1 leaves at the commit of 67: a head report
-    # rising from 69 for it is not owed
-    lines = insert(case_lines("lc_reserve.trace"), "RVALID 71 0x40020000")
-    model = run_lines(insert(lines, "REP 71 0x40020000"))
+    # the commit of 11 empties output 0 and the enqueue of 12 refills it, so
+    # no head report is owed for the cell of stamp 0
+    lines = insert(case_lines("lc_append.trace"), "RVALID 15 0x40000000")
+    model = run_lines(insert(lines, "REP 15 0x40000000"))
     assert [(m.cycle, m.text) for m in model.mismatches] == \
-        [(71, "head report for output 1 that is not owed")]
+        [(15, "head report for output 0 that is not owed")]
 
 
 def test_head_report_owed_again_after_a_report():
@@ -311,8 +311,9 @@ def test_head_report_owed_again_after_a_report():
     assert model.passed(), model.mismatches
     assert model.figures["head reports"] == 6
     lines = [line for line in lines if line not in ("RVALID 47 0x40000000", "REP 47 0x40000000")]
-    assert [m.text for m in run_lines(lines).mismatches] == \
-        ["head report for output 0 owed since 47 never sent"]
+    # HEAD_BOUND is 20 cycles at N_OUTPUTS 2
+    assert [(m.cycle, m.text) for m in run_lines(lines).mismatches] == \
+        [(67, "head report for output 0 owed from cycle 47 not sent by cycle 67")]
 
 
 @pytest.mark.parametrize("cycle,value,text", [
@@ -375,14 +376,13 @@ def test_report_bound_per_cycle_of_difference():
     model = run_lines(arrival_lines([(18, 3), (25, 5)], 30))
     assert model.passed(), model.mismatches
     assert model.figures["count latency max"] == 12
-    assert model.figures["count cells reported"] == 8
 
 
 def test_report_bound_one_cycle_late_fails():
     # a report in 18 restarts nothing: the cell standing since 13 is late in 26
     model = run_lines(arrival_lines([(18, 3), (26, 5)], 30))
-    assert bound_texts(model) == [(25, "output 0: U 8 and SH 3 differ by cells standing since "
-                                       "cycle 13, with no report by cycle 25")]
+    assert bound_texts(model) == [(25, "output 0: U 8 and SH 3, the difference of "
+                                       "cycle 13 with no report by cycle 25")]
 
 
 def test_repeated_partial_reports_fail():
@@ -391,8 +391,8 @@ def test_repeated_partial_reports_fail():
     # is still unreported in 23
     reports = [(11 + 10 * k, 1) for k in range(8)]
     model = run_lines(arrival_lines(reports, 90))
-    assert bound_texts(model)[0] == (23, "output 0: U 8 and SH 2 differ by cells standing since "
-                                         "cycle 11, with no report by cycle 23")
+    assert bound_texts(model)[0] == (23, "output 0: U 8 and SH 2, the difference of "
+                                         "cycle 11 with no report by cycle 23")
 
 
 def test_report_bound_only_while_tready_high():
@@ -402,8 +402,60 @@ def test_report_bound_only_while_tready_high():
     assert model.passed(), model.mismatches
     assert model.figures["count latency max"] == 12
     model = run_lines(arrival_lines([(29, 8)], 32, [(12, 0), (16, 1)]))
-    assert bound_texts(model) == [(28, "output 0: U 8 and SH 0 differ by cells standing since "
-                                       "cycle 16, with no report by cycle 28")]
+    assert bound_texts(model) == [(28, "output 0: U 8 and SH 0, the difference of "
+                                       "cycle 16 with no report by cycle 28")]
+
+
+def head_lines(grants, reports, end):
+    # four cells of stamps 5 to 8 to output 0, all reported in 13; a grant in
+    # E cycle G pops in G + 1, commits in G + 3 and gives its descriptor in G + 4
+    lines = ["PARAM 2 2 2 16", "RST 0 0", "RTREADY 0 1", "RST 2 1", "APBW 3 0x008 0x1 0xf 0"]
+    lines += [f"ETREADY {t} {1 - t % 2}" for t in range(2, end + 1)]
+    for k in range(4):
+        lines += [f"SLOT {3 + 2 * k} {5 + k}", f"ENQ {4 + 2 * k} 0 0 0", f"RSP {6 + 2 * k} 0 0 {k}"]
+    lines += ["RVALID 13 0x4", "REP 13 0x4"]
+    for k, cycle in enumerate(grants):
+        lines += [f"GRANT {cycle} 0", f"DEQ {cycle + 4} {k} 0 0 0 {5 + k} 0"]
+    for cycle, stamp in reports:
+        lines += [f"RVALID {cycle} {0x40000000 | stamp:#x}", f"REP {cycle} {0x40000000 | stamp:#x}"]
+    return sort_body(lines + [f"END {end}"])
+
+
+def test_head_report_from_the_dequeue_state():
+    # the commit of 19 leaves stamp 6 at the head: owed from 21, sent by a
+    # report built from 20 or later
+    model = run_lines(head_lines([16], [(21, 6)], 50))
+    assert model.passed(), model.mismatches
+    assert model.figures["head reports"] == 1
+    # a report a cycle early is not owed, and the owed one is late
+    assert bound_texts(run_lines(head_lines([16], [(20, 6)], 50))) == [
+        (20, "head report for output 0 that is not owed"),
+        (41, "head report for output 0 owed from cycle 21 not sent by cycle 41")]
+
+
+def test_head_report_of_an_earlier_state_leaves_it_owed():
+    # stamp 5 is the head at the start of 19: a report of it in 22 is in its
+    # window, and a later report must follow by 21 + HEAD_BOUND = 41
+    model = run_lines(head_lines([16], [(22, 5), (41, 6)], 50))
+    assert model.passed(), model.mismatches
+    assert model.figures["head latency max"] == 20
+    assert bound_texts(run_lines(head_lines([16], [(22, 5), (42, 6)], 50))) == [
+        (41, "head report for output 0 owed from cycle 21 not sent by cycle 41")]
+
+
+def test_head_report_repeated_within_four_cycles():
+    # output 0 owes at the start of 21, so a report may rise up to 25
+    assert run_lines(head_lines([16], [(21, 6), (25, 6)], 50)).passed()
+    assert bound_texts(run_lines(head_lines([16], [(21, 6), (26, 6)], 50))) == [
+        (26, "head report for output 0 that is not owed")]
+
+
+def test_owed_head_reports_dropped_at_an_empty_output():
+    # four grants: the commits of 19, 21 and 23 owe reports from 21, 23 and
+    # 25, and the commit of 25 empties the output, which drops them
+    model = run_lines(head_lines([16, 18, 20, 22], [], 60))
+    assert model.passed(), model.mismatches
+    assert model.q_out == [0, 0]
 
 
 def resync_lines():
