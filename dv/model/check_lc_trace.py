@@ -52,9 +52,8 @@ def main():
     print(f"check_lc_trace: {verdict} {args.trace}: {events} events checked ({detail}), "
           f"{model.mismatch_count} mismatches, end cycle {trace.end}")
     print(f"check_lc_trace: count report latency max {figures['count latency max']} of bound "
-          f"{trace.params.report_bound} over {figures['count cells reported']} cells, "
-          f"head report latency max {figures['head latency max']} over "
-          f"{figures['head reports']} reports")
+          f"{trace.params.report_bound}, head report latency max {figures['head latency max']} "
+          f"of bound {trace.params.head_bound} over {figures['head reports']} owed reports sent")
     return 0 if model.passed() else 1
 
 

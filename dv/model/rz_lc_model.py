@@ -338,8 +338,7 @@ class Model:
         self.checked = defaultdict(int)
         self.responses = []
         self.descriptors = []
-        self.figures = {"count latency max": 0, "count cells reported": 0,
-                        "head latency max": 0, "head reports": 0}
+        self.figures = {"count latency max": 0, "head latency max": 0, "head reports": 0}
         self._reset_state()
 
     def _mismatch(self, cycle, kind, text):
@@ -407,6 +406,9 @@ class Model:
         self.last_accept = None
         self.head_owed = {}
         self.head_owed_last = {}
+        self.head_rise_last = {}
+        self.commit_last = {}
+        self.nonempty_start = ()
         self.resync_owed = None
         self.resync_done = False
         self.resync_open = False
@@ -766,6 +768,8 @@ class Model:
             j = report_fields(event.args[0])[2]
             if j < p.n_outputs:
                 self.start_values[j] = (self.u_of(j), self.sh[j])
+        if any(report_fields(event.args[0])[0] == KIND_RESYNC for event in kinds["REP"]):
+            self.nonempty_start = [j for j in range(p.n_outputs) if self.q_out[j]]
 
         if self.flush_busy and self.flush_counts is None:
             j = self.flush_output
@@ -944,6 +948,7 @@ class Model:
         self.deq_out[t + 1] = (addr, j, c, source, stamp, int(kind == "flush"))
         if kind == "flush":
             self.flush_cycles[j].append(t)
+        self.commit_last[j] = t
         if self.q_out[j]:
             self._owe_head(j, HeadOwed(t + 2, t + 1, 0))
 
@@ -1130,10 +1135,14 @@ class Model:
         if not owed:
             self.head_owed.pop(j, None)
 
-    def _head_owes(self, j, t):
+    def _head_allowed(self, j, t):
         if any(item.owed <= t for item in self.head_owed.get(j, ())):
             return True
-        return self.head_owed_last.get(j, -10) >= t - 4
+        if self.head_owed_last.get(j, -10) >= t - 4:
+            return True
+        # one further report after one whose state may miss a commit
+        return j in self.head_rise_last and \
+            self.commit_last.get(j, -10) >= self.head_rise_last[j] - 4
 
     def _head_values(self, j):
         stamps = self.head_stamps(j)
@@ -1179,8 +1188,9 @@ class Model:
         if self.resync_owed is not None and self.resync_owed < t:
             self._mismatch(t, "REP", f"report {data:#x} rises while resynchronization is owed")
         if kind == KIND_HEAD:
-            if not self._head_owes(port, t):
+            if not self._head_allowed(port, t):
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
+            self.head_rise_last[port] = t
             window = self._head_window(port, t)
             if all(values is None for _, values in window):
                 self._mismatch(t, "REP", f"head report for output {port}, empty from "
@@ -1227,9 +1237,8 @@ class Model:
             self.touched.update(range(p.n_outputs))
             self.resync_done = True
             self.resync_open = False
-            for k in range(p.n_outputs):
-                if self.q_out[k]:
-                    self._owe_head(k, HeadOwed(t + 1, -1, t + 1))
+            for k in self.nonempty_start:
+                self._owe_head(k, HeadOwed(t + 1, -1, t + 1))
             return
         if j >= p.n_outputs or kind == KIND_HEAD:
             return

@@ -446,8 +446,34 @@ def test_head_report_of_an_earlier_state_leaves_it_owed():
 def test_head_report_repeated_within_four_cycles():
     # output 0 owes at the start of 21, so a report may rise up to 25
     assert run_lines(head_lines([16], [(21, 6), (25, 6)], 50)).passed()
-    assert bound_texts(run_lines(head_lines([16], [(21, 6), (26, 6)], 50))) == [
-        (26, "head report for output 0 that is not owed")]
+
+
+def test_one_further_head_report_after_a_commit():
+    # the commit of 19 falls after 21 - 4, so one further report may follow
+    # the one of 21 at any time, and no report after that
+    assert run_lines(head_lines([16], [(21, 6), (30, 6)], 50)).passed()
+    assert bound_texts(run_lines(head_lines([16], [(21, 6), (30, 6), (31, 6)], 50))) == [
+        (31, "head report for output 0 that is not owed")]
+
+
+def resync_head_lines(reports):
+    # output 1 gets a cell of stamp 8 committed in 20, the cycle in which the
+    # resync report is accepted, so it is empty at the start of the acceptance
+    lines = head_lines([], [], 30)[:-1]
+    lines += ["RESYNC 19 1", "RVALID 20 0x60000000", "REP 20 0x60000000", "RESYNC 21 0",
+              "ENQ 18 1 0 0", "RSP 20 0 0 4", "RVALID 21 0x4", "REP 21 0x4",
+              "RVALID 22 0x20001", "REP 22 0x20001"]
+    for cycle, data in reports:
+        lines += [f"RVALID {cycle} {data:#x}", f"REP {cycle} {data:#x}"]
+    return sort_body(lines + ["END 30"])
+
+
+def test_resync_heads_for_outputs_nonempty_at_acceptance():
+    model = run_lines(resync_head_lines([(23, 0x40000005)]))
+    assert model.passed(), model.mismatches
+    assert model.figures["head reports"] == 1
+    model = run_lines(resync_head_lines([(23, 0x40000005), (24, 0x40020008)]))
+    assert bound_texts(model) == [(24, "head report for output 1 that is not owed")]
 
 
 def test_owed_head_reports_dropped_at_an_empty_output():
