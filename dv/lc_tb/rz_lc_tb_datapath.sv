@@ -100,6 +100,10 @@ module rz_lc_tb_datapath
   int                      duplicate_addr;
   bit                      in_run;
 
+  // Outputs whose head changed in this cycle or the one before
+  bit                      head_touched   [N_OUTPUTS];
+  bit                      head_touched_last[N_OUTPUTS];
+
   initial begin
     shared = env();
     rng = new(64'h1);
@@ -123,6 +127,10 @@ module rz_lc_tb_datapath
     foreach (cell_state[a]) cell_state[a] = CELL_FREE;
     foreach (owned[a]) owned[a] = 0;
     foreach (has_request[s]) has_request[s] = 0;
+    foreach (head_touched[j]) begin
+      head_touched[j] = 0;
+      head_touched_last[j] = 0;
+    end
     pending.delete();
     release_fifo.delete();
     duplicate_addr = -1;
@@ -136,6 +144,8 @@ module rz_lc_tb_datapath
       foreach (shared.queue_length[q]) shared.queue_length[q] = 0;
       foreach (shared.output_cells[j]) shared.output_cells[j] = 0;
       foreach (shared.grant_cycles[j]) shared.grant_cycles[j].delete();
+      foreach (shared.head_stamp[j]) shared.head_stamp[j] = NO_STAMP;
+      shared.departures.delete();
       foreach (shared.pg_cells[p]) shared.pg_cells[p] = 0;
     end
   endfunction
@@ -186,6 +196,7 @@ module rz_lc_tb_datapath
     shared.queued++;
     shared.queue_length[q]++;
     shared.output_cells[request.output_index]++;
+    head_touched[request.output_index] = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -227,6 +238,8 @@ module rz_lc_tb_datapath
     shared.held++;
     shared.queue_length[q]--;
     shared.output_cells[deq_output_i]--;
+    head_touched[deq_output_i] = 1;
+    shared.departures.push_back('{cycle, int'(deq_output_i), head.stamp});
     if (deq_discard_i) shared.flushed++;
     else begin
       shared.dequeued++;
@@ -243,6 +256,32 @@ module rz_lc_tb_datapath
     while (slot > 0 && pending[slot-1].due > entry.due) slot--;
     pending.insert(slot, entry);
     shared.pending_releases = pending.size();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Head stamps
+  // ---------------------------------------------------------------------------
+  // The oldest head stamp of an output at the start of a cycle. A descriptor
+  // comes a cycle after its commit, so the queues already hold that state,
+  // except for cells committed in the cycle itself.
+  function automatic int oldest_head(int output_index, longint cycle);
+    int best;
+    int q;
+    best = NO_STAMP;
+    for (int c = 0; c < N_CLASSES; c++) begin
+      q = output_index * N_CLASSES + c;
+      if (queues[q].size() > 0 && queues[q][0].admitted < cycle)
+        if (best == NO_STAMP || stamp_older(queues[q][0].stamp, best)) best = queues[q][0].stamp;
+    end
+    return best;
+  endfunction
+
+  function automatic void update_heads(longint cycle);
+    for (int j = 0; j < N_OUTPUTS; j++) begin
+      if (head_touched[j] || head_touched_last[j]) shared.head_stamp[j] = oldest_head(j, cycle);
+      head_touched_last[j] = head_touched[j];
+      head_touched[j] = 0;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -405,6 +444,7 @@ module rz_lc_tb_datapath
       end
       if (rsp_valid_i === 1'b1) take_response(cycle);
       if (deq_valid_i === 1'b1) take_descriptor(cycle);
+      update_heads(cycle);
 
       // Releases
       check_release(cycle);

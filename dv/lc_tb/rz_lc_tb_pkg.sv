@@ -30,6 +30,24 @@ package rz_lc_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Stamps
+  // ---------------------------------------------------------------------------
+  localparam int NO_STAMP = -1;
+
+  // Stamp a is older than stamp b when b - a lies in 1 to 2^16 - 1 modulo 2^17
+  function automatic bit stamp_older(int a, int b);
+    int diff;
+    diff = (b - a) & ((1 << STAMP_W) - 1);
+    return diff >= 1 && diff < (1 << (STAMP_W - 1));
+  endfunction
+
+  typedef struct {
+    longint cycle;
+    int     output_index;
+    int     stamp;
+  } departure_t;
+
+  // ---------------------------------------------------------------------------
   // Random numbers
   // ---------------------------------------------------------------------------
   typedef longint unsigned word64_t;
@@ -181,11 +199,18 @@ package rz_lc_tb_pkg;
     int              output_cells        [];
     int              grant_wait          [];
     longint          grant_cycles        []   [$];
+    int              head_stamp          [];
+    departure_t      departures          [$ ];
 
     // Measured figures
     longint          deq_latency_max;
     longint          report_latency_max;
     longint          report_changes;
+    longint          head_latency_max;
+    longint          head_sent;
+    longint          stamp_checks;
+    longint          stale_age_max;
+    longint          stale_unowed_max;
     longint          deq_window_count;
     longint          enq_window_count;
     bit              measure_window;
@@ -201,6 +226,8 @@ package rz_lc_tb_pkg;
       output_cells = new[n_outputs];
       grant_wait = new[n_outputs];
       grant_cycles = new[n_outputs];
+      head_stamp = new[n_outputs];
+      foreach (head_stamp[j]) head_stamp[j] = NO_STAMP;
       pg_cells = new[n_classes * 64];
       defaults();
     endfunction

@@ -27,6 +27,16 @@ module rz_lc_tb_scheduler
 
   timeunit 1ns; timeprecision 100ps;
 
+  localparam int HEAD_BOUND = 2 * N_OUTPUTS + 16;
+  localparam int HISTORY = 256;
+  localparam int LEFT_SPAN = 2 * HEAD_BOUND;
+
+  typedef struct {
+    longint owed;
+    longint state;
+    longint rise;
+  } head_owed_t;
+
   rz_lc_tb_env                shared;
   rz_lc_tb_rng                rng;
 
@@ -51,6 +61,17 @@ module rz_lc_tb_scheduler
   longint                     report_seen_rise;
   logic                       grant_seen;
   logic        [OUTPUT_W-1:0] grant_seen_port;
+
+  // Head stamps held by the scheduler and the manager's heads, for the head bound
+  int                         held_stamp       [N_OUTPUTS];
+  int                         held_start       [N_OUTPUTS];
+  int                         head_history     [N_OUTPUTS] [HISTORY];
+  departure_t                 left_cells       [N_OUTPUTS] [$];
+  head_owed_t                 head_owed        [N_OUTPUTS] [$];
+  longint                     empty_last       [N_OUTPUTS];
+  bit                         stale_flagged    [N_OUTPUTS];
+  longint                     live_from;
+  bit                         live_seen;
 
   initial begin
     shared = env();
@@ -80,7 +101,15 @@ module rz_lc_tb_scheduler
       shadow[j] = 0;
       visible_last[j] = 0;
       changes[j].delete();
+      held_stamp[j] = NO_STAMP;
+      held_start[j] = NO_STAMP;
+      for (int s = 0; s < HISTORY; s++) head_history[j][s] = NO_STAMP;
+      left_cells[j].delete();
+      head_owed[j].delete();
+      empty_last[j] = -1;
+      stale_flagged[j] = 0;
     end
+    live_from = -1;
     serve_pointer = 0;
     if (shared != null) shared.occupancy_total = 0;
   endfunction
@@ -109,6 +138,7 @@ module rz_lc_tb_scheduler
       if (!counts_only) return;
       if (report.kind == REP_RESYNC) begin
         foreach (occupancy[j]) occupancy[j] = 0;
+        foreach (held_stamp[j]) held_stamp[j] = NO_STAMP;
         shared.resyncs_accepted++;
       end
       return;
@@ -127,6 +157,7 @@ module rz_lc_tb_scheduler
               ));
         occupancy[port] = 0;
       end else occupancy[port] -= count;
+      if (occupancy[port] == 0) held_stamp[port] = NO_STAMP;
       return;
     end
     if (discards || !counts_only) return;
@@ -135,6 +166,7 @@ module rz_lc_tb_scheduler
         shared.arrival_sum += count;
         if (port >= N_OUTPUTS) bad($sformatf("arrival for port %0d", port));
         else begin
+          if (occupancy[port] == 0 && count > 0) held_stamp[port] = int'(slot_count_o);
           occupancy[port] += count;
           if (occupancy[port] > OCC_MAX) begin
             bad($sformatf("occupancy of output %0d beyond %0d", port, OCC_MAX));
@@ -146,6 +178,7 @@ module rz_lc_tb_scheduler
       REP_HEAD: begin
         shared.head_reports++;
         if (port >= N_OUTPUTS) bad($sformatf("head report for port %0d", port));
+        else if (occupancy[port] > 0) held_stamp[port] = int'(report.value);
       end
       REP_RESYNC: bad("resync report while rep_resync_i is low");
       default: bad($sformatf("reserved report kind %0d", report.kind));
@@ -204,6 +237,7 @@ module rz_lc_tb_scheduler
       report = rep_tdata_i;
       taken  = rep_tvalid_i === 1'b1 && rep_tready_o;
       serve  = shared.grant_on && cycle == last_boundary + 1;
+      held_start = held_stamp;
 
       // Discard, then serve, then arrival
       if (taken) apply_report(rep_tdata_i, 0, 1);
@@ -211,6 +245,7 @@ module rz_lc_tb_scheduler
       if (shared.manual_grants.size() > 0) begin
         port = shared.manual_grants.pop_front();
         if (occupancy[port] > 0) occupancy[port]--;
+        if (occupancy[port] == 0) held_stamp[port] = NO_STAMP;
         note_waiting(port, taken);
         grant_valid_o <= 1'b1;
         grant_port_o  <= OUTPUT_W'(port);
@@ -220,6 +255,7 @@ module rz_lc_tb_scheduler
         port = pick_output();
         if (port >= 0) begin
           occupancy[port]--;
+          if (occupancy[port] == 0) held_stamp[port] = NO_STAMP;
           note_waiting(port, taken);
           grant_valid_o <= 1'b1;
           grant_port_o  <= OUTPUT_W'(port);
@@ -279,6 +315,7 @@ module rz_lc_tb_scheduler
       end
       taken_last  = rep_tvalid_i === 1'b1 && rep_tready_o;
       tvalid_last = rep_tvalid_i;
+      live_seen   = rep_tready_o === 1'b1 && rep_resync_o === 1'b0;
       if (taken_last) begin
         report_seen = 1;
         report_seen_data = rep_tdata_i;
@@ -316,8 +353,138 @@ module rz_lc_tb_scheduler
         visible_last[j] = visible;
         if (visible == shadow[j]) changes[j].delete();
       end
+      check_heads(cycle);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Head stamps, measured on the manager's own rules
+  // ---------------------------------------------------------------------------
+  // A dequeue that leaves its output nonempty owes a head report from the
+  // cycle after its descriptor, and a resync owes one for every output that
+  // is nonempty at the start of its acceptance cycle. The report sends it when its stamp is the output's head at the
+  // start of a cycle from the descriptor's on, within its window. Separately,
+  // the stamp the scheduler holds is timed from the commit of the last cell
+  // it can name, for as long as the output stays nonempty.
+  function automatic void check_heads(longint cycle);
+    rz_lc_report_t report;
+    departure_t    gone;
+    int            port;
+    int            value;
+    longint        built;
+    longint        since;
+    longint        left;
+    bit            found;
+
+    if (live_seen) begin
+      if (live_from < 0) live_from = cycle;
+    end else live_from = -1;
+
+    // Dequeues committed in the previous cycle
+    while (shared.departures.size() > 0 && shared.departures[0].cycle <= cycle) begin
+      gone = shared.departures.pop_front();
+      port = gone.output_index;
+      gone.cycle = gone.cycle - 1;
+      left_cells[port].push_back(gone);
+      if (shared.head_stamp[port] != NO_STAMP) head_owed[port].push_back('{cycle + 1, cycle, 0});
+    end
+
+    // Heads at the start of this cycle, and reports dropped at an empty output
+    for (int j = 0; j < N_OUTPUTS; j++) begin
+      head_history[j][cycle%HISTORY] = shared.head_stamp[j];
+      if (shared.head_stamp[j] == NO_STAMP) begin
+        empty_last[j] = cycle;
+        head_owed[j].delete();
+      end
+      while (left_cells[j].size() > 0 && left_cells[j][0].cycle < cycle - LEFT_SPAN)
+        void'(left_cells[j].pop_front());
+    end
+
+    // Report taken in this cycle
+    if (report_seen) begin
+      report = report_seen_data;
+      port   = int'(report.port);
+      value  = int'(report.value);
+      if (report.kind == REP_RESYNC)
+        for (int j = 0; j < N_OUTPUTS; j++)
+        if (shared.head_stamp[j] != NO_STAMP) head_owed[j].push_back('{cycle + 1, -1, cycle + 1});
+      if (report.kind == REP_HEAD && port < N_OUTPUTS) begin
+        built = -1;
+        if (report_seen_rise < cycle - HISTORY + 5)
+          shared.fail($sformatf("head report for output %0d rose in %0d, before the kept heads",
+                                port, report_seen_rise));
+        else
+          for (longint s = report_seen_rise - 4; s <= report_seen_rise; s++)
+          if (s >= 0 && head_history[port][s%HISTORY] == value) built = s;
+        shared.stamp_checks++;
+        if (built < 0)
+          shared.fail($sformatf(
+                      "head report for output %0d carries stamp %0d, no head from cycle %0d to %0d",
+                      port,
+                      value,
+                      report_seen_rise - 4,
+                      report_seen_rise
+                      ));
+        for (int i = head_owed[port].size() - 1; i >= 0; i--) begin
+          if (built >= 0 && head_owed[port][i].owed <= report_seen_rise &&
+              head_owed[port][i].rise <= report_seen_rise && head_owed[port][i].state <= built) begin
+            if (report_seen_rise - head_owed[port][i].owed > shared.head_latency_max)
+              shared.head_latency_max = report_seen_rise - head_owed[port][i].owed;
+            shared.head_sent++;
+            head_owed[port].delete(i);
+          end
+        end
+      end
+    end
+
+    for (int j = 0; j < N_OUTPUTS; j++) begin
+      // Refreshed within the bound
+      if (live_from >= 0 && head_owed[j].size() > 0) begin
+        since = (head_owed[j][0].owed > live_from) ? head_owed[j][0].owed : live_from;
+        if (cycle > since + HEAD_BOUND) begin
+          shared.fail($sformatf(
+                      "scheduler: head report for output %0d owed from cycle %0d not sent by %0d",
+                      j,
+                      head_owed[j][0].owed,
+                      since + HEAD_BOUND
+                      ));
+          head_owed[j].delete();
+        end
+      end
+
+      // Held stamp against the cells still queued
+      if (held_start[j] == NO_STAMP || shared.head_stamp[j] == NO_STAMP ||
+          !stamp_older(held_start[j], shared.head_stamp[j]))
+        stale_flagged[j] = 0;
+      if (held_start[j] == NO_STAMP || shared.head_stamp[j] == NO_STAMP) continue;
+      shared.stamp_checks++;
+      if (!stamp_older(held_start[j], shared.head_stamp[j])) continue;
+      found = 0;
+      left  = cycle - LEFT_SPAN - 1;
+      foreach (left_cells[j][i])
+      if (!stamp_older(held_start[j], left_cells[j][i].stamp) && left_cells[j][i].cycle > left) begin
+        left  = left_cells[j][i].cycle;
+        found = 1;
+      end
+      if (empty_last[j] > left) begin
+        if (cycle - left > shared.stale_unowed_max) shared.stale_unowed_max = cycle - left;
+        continue;
+      end
+      if (live_from < 0) continue;
+      since = (left > live_from - 2) ? left : live_from - 2;
+      if (cycle - since > shared.stale_age_max) shared.stale_age_max = cycle - since;
+      if (cycle - since > HEAD_BOUND + 2 && !stale_flagged[j]) begin
+        stale_flagged[j] = 1;
+        shared.fail($sformatf(
+                    "scheduler: output %0d holds stamp %0d, %0s cycle %0d",
+                    j,
+                    held_start[j],
+                    found ? "of a cell that left in" : "older than every cell left since",
+                    left
+                    ));
+      end
+    end
+  endfunction
 
   function automatic void note_latency(longint latency);
     shared.report_changes++;

@@ -285,6 +285,94 @@ task automatic test_report_bound();
   if (shared.report_changes == 0) shared.fail("no count change measured");
 endtask
 
+// Head reports under back-to-back dequeues of one output
+task automatic clear_head_figures();
+  shared.report_latency_max = 0;
+  shared.report_changes = 0;
+  shared.head_latency_max = 0;
+  shared.head_sent = 0;
+  shared.stamp_checks = 0;
+  shared.stale_age_max = 0;
+  shared.stale_unowed_max = 0;
+endtask
+
+task automatic head_figures(string name);
+  figure({name, "_report_latency_max"}, $sformatf("%0d", shared.report_latency_max));
+  figure({name, "_head_latency_max"}, $sformatf("%0d", shared.head_latency_max));
+  figure({name, "_head_reports_owed_sent"}, $sformatf("%0d", shared.head_sent));
+  figure({name, "_stamp_age_max"}, $sformatf("%0d", shared.stale_age_max));
+  figure({name, "_stamp_age_unowed_max"}, $sformatf("%0d", shared.stale_unowed_max));
+  figure({name, "_stamps_checked"}, $sformatf("%0d", shared.stamp_checks));
+  if (shared.head_sent == 0) shared.fail("no owed head report was sent");
+  if (shared.stamp_checks == 0) shared.fail("no held stamp was checked");
+  if (shared.report_latency_max > REPORT_BOUND)
+    shared.fail($sformatf(
+                "count change reported %0d cycles late, bound %0d",
+                shared.report_latency_max,
+                REPORT_BOUND
+                ));
+endtask
+
+// A deep output flushed while grants and cells keep the other outputs busy.
+// One class holds the deep queue, so every flush step moves its head stamp.
+task automatic test_head_flush_deep();
+  localparam int DEEP = 400;
+  localparam int DEEP_OUTPUT = 3;
+  int queued;
+  set_enable(1);
+  shared.slot_len = 2;
+  shared.grant_on = 0;
+  send_cells(DEEP, DEEP_OUTPUT, 32'h4, '1);
+  wait_reports_settled();
+  queued = shared.output_cells[DEEP_OUTPUT];
+  if (queued != DEEP) shared.fail($sformatf("%0d of %0d cells queued", queued, DEEP));
+
+  clear_head_figures();
+  shared.slot_len = 4;
+  shared.grant_lo = DEEP_OUTPUT + 1;
+  shared.grant_hi = N_OUTPUTS - 1;
+  shared.grant_on = 1;
+  traffic(6, DEEP_OUTPUT + 1, N_OUTPUTS - 1, '1, '1);
+  wait_cycles(200);
+  flush(DEEP_OUTPUT, 0, 1);
+  wait_flush_done();
+  check_flush_left(DEEP_OUTPUT, 0, 1);
+  wait_occupancy(DEEP_OUTPUT, 0);
+  shared.source_on = 0;
+  finish_test();
+  if (shared.flushed != queued)
+    shared.fail($sformatf("%0d of %0d cells flushed", shared.flushed, queued));
+  head_figures("head_flush_deep");
+endtask
+
+// Grants on one output in every second cycle, with cells arriving as fast
+task automatic test_head_grant_fastest();
+  localparam int BACKLOG = 300;
+  localparam int RUN_CYCLES = 6000;
+  localparam int FAST_OUTPUT = 5;
+  longint start;
+  set_enable(1);
+  shared.slot_len = 2;
+  shared.grant_on = 0;
+  send_cells(BACKLOG, FAST_OUTPUT, 32'h1, '1);
+  wait_occupancy(FAST_OUTPUT, BACKLOG);
+
+  clear_head_figures();
+  start = shared.dequeued;
+  shared.grant_lo = FAST_OUTPUT;
+  shared.grant_hi = FAST_OUTPUT;
+  shared.grant_on = 1;
+  traffic(100, FAST_OUTPUT, FAST_OUTPUT, 32'h1, '1);
+  wait_cycles(RUN_CYCLES);
+  shared.source_on = 0;
+  figure("head_grant_fastest_dequeued", $sformatf("%0d", shared.dequeued - start));
+  if (shared.dequeued - start < RUN_CYCLES / 2 - 8)
+    shared.fail($sformatf(
+                "%0d cells dequeued in %0d cycles", shared.dequeued - start, RUN_CYCLES));
+  finish_test();
+  head_figures("head_grant_fastest");
+endtask
+
 // -----------------------------------------------------------------------------
 // Admission
 // -----------------------------------------------------------------------------
@@ -931,6 +1019,8 @@ task automatic run_test(string name);
     "lossy_settle":               test_lossy_settle();
     "throughput":                 test_throughput();
     "report_bound":               test_report_bound();
+    "head_flush_deep":            test_head_flush_deep();
+    "head_grant_fastest":         test_head_grant_fastest();
     "release_errors":             test_release_errors();
     "unexpected_grant":           test_unexpected_grant();
     "grant_overflow":             test_grant_overflow();
