@@ -1190,6 +1190,10 @@ class Model:
         if kind == KIND_HEAD:
             if not self._head_allowed(port, t):
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
+            u, sh = self.start_values[port]
+            if not sh and u:
+                self._mismatch(t, "REP", f"head report for output {port} rises while SH is 0 "
+                                         f"and U is {u}")
             self.head_rise_last[port] = t
             window = self._head_window(port, t)
             if all(values is None for _, values in window):

@@ -484,6 +484,16 @@ def test_owed_head_reports_dropped_at_an_empty_output():
     assert model.q_out == [0, 0]
 
 
+def test_head_report_never_ahead_of_the_first_arrival():
+    # after the resync, SH(0) is 0 with four cells queued until the arrival
+    # is accepted, and the scheduler would drop a head report sent first
+    lines = change_report(resync_head_lines([(24, 0x40000005)]), 21, "0x4", 23, "0x4")
+    assert run_lines(lines).passed()
+    lines = change_report(resync_head_lines([(21, 0x40000005)]), 21, "0x4", 23, "0x4")
+    assert bound_texts(run_lines(lines)) == [
+        (21, "head report for output 0 rises while SH is 0 and U is 4")]
+
+
 def resync_lines():
     # output 0 holds one cell of stamp 6 after the basic trace, and a second
     # one (address 3, the next of the bump order) commits in 38
