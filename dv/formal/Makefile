@@ -12,22 +12,22 @@ JOBS ?= 4
 export TMPDIR := /tmp
 
 # Runs as group.task, longest first so that the parallel slots stay busy
-RUNS := greedy_maximal.main \
-        permutation.greedy \
+RUNS := reach.seq \
+        progress.seq \
         sorter_order.main \
+        greedy_maximal.main \
+        voq_grant.main \
+        flag_deadline.long \
+        flag_deadline.shortest \
+        seq_guard.main \
+        flag_deadline.short \
+        permutation.greedy \
+        async_lock.main \
+        progress.async \
         reach.greedy \
-        reach.seq \
         permutation.async \
         permutation.iter \
         permutation.seq \
-        async_lock.main \
-        progress.async \
-        progress.seq \
-        seq_guard.main \
-        voq_grant.main \
-        flag_deadline.shortest \
-        flag_deadline.short \
-        flag_deadline.long \
         reach.flag \
         reach.async \
         reach.iter \
