@@ -70,6 +70,10 @@ LARGE_BUILD_JOBS = 4
 # members, so with it a one-line mutation changes the model's headers and every
 # generated file with them, and the compiler cache misses them all.
 MUTANT_FLAGS = ["-fno-dfg"]
+# A mutant's test fails within seconds or runs one short test to its end, so
+# its model compiles at -O0, in about half the time, while the run-time library
+# stays at -O1.
+MUTANT_CXX_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
 LC_BUILDS = ("small", "large", "formal")
@@ -241,7 +245,8 @@ def build(build_root, key, jobs, covered, mutant=False):
         code = 1
         for step in ("verilate", "compile"):
             cmd = verilate if step == "verilate" else [
-                "make", "-C", out, "-f", makefile_of(out, tb_top), *CXX_OPT, *jobs_option]
+                "make", "-C", out, "-f", makefile_of(out, tb_top),
+                *(MUTANT_CXX_OPT if mutant else CXX_OPT), *jobs_option]
             log.write("$ " + shlex.join(cmd) + "\n")
             log.flush()
             code, peak, seconds = run_measured(cmd, ROOT, log)
