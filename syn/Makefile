@@ -138,7 +138,7 @@ echo "design rz_lc_$(2) RAM macros $$macros"; \
 test "$$macros" -gt 0 || { echo "FAIL: no RAM macro in $$netlist"; exit 1; }
 endef
 
-.PHONY: synth-lc pnr-lc
+.PHONY: synth-lc synth-lc-snapshot synth-lc-units synth-lc-top pnr-lc
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner
@@ -149,6 +149,62 @@ synth-lc:
 	$(call lc_macro_count,$(LC_SYNTH_DIR),$(LC_SYNTH_SIZE))
 	RZ_STAGE=synth $(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR) SRC_ROOT=$(LC_SYNTH_DIR)/src \
 	  LC_SIZE=$(LC_SYNTH_SIZE) run RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=rz_report
+
+# -----------------------------------------------------------------------------
+# Each unit on its own, at the slow corner
+# -----------------------------------------------------------------------------
+# As synth-units does for the scheduler, paths that cross a unit boundary are
+# cut there and see the SDC's I/O budget instead. Under make -j the units run
+# side by side, each in its own work folder.
+LC_UNITS     ?= rz_lc_admit rz_lc_buffer rz_lc_queue rz_lc_dequeue rz_lc_report rz_lc_regs
+LC_UNITS_SRC  = $(LC_SYNTH_DIR)_units/src
+
+synth-lc-snapshot:
+	$(call snapshot,$(LC_UNITS_SRC),$(LC_RTL_LIST))
+
+lc-unit-%: synth-lc-snapshot
+	$(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR)_$* SRC_ROOT=$(LC_UNITS_SRC) \
+	  LC_SIZE=$(LC_SYNTH_SIZE) LC_TOP=$* synth
+	RZ_STAGE=synth $(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR)_$* SRC_ROOT=$(LC_UNITS_SRC) \
+	  LC_SIZE=$(LC_SYNTH_SIZE) LC_TOP=$* run RUN_SCRIPT=$(SYN_DIR)/report.tcl \
+	  RUN_LOG_NAME_STEM=rz_report
+
+synth-lc-units: $(addprefix lc-unit-,$(LC_UNITS))
+
+# -----------------------------------------------------------------------------
+# Whole-design timing over timing models of the units
+# -----------------------------------------------------------------------------
+# As synth does for the scheduler: each unit of LC_UNITS is synthesized as in
+# synth-lc-units, OpenSTA writes a Liberty timing model of it, and the top,
+# read against empty copies of the units, is timed with the models in their
+# place. Every path between units is timed, also through a unit.
+LC_TOP_DIR   = $(LC_SYNTH_DIR)_top
+LC_MODEL_LOCK = $(LC_SYNTH_DIR)_units/model.lock
+LC_TOP_PARAMS = $(filter -G%,$(shell cat $(REPO_DIR)/rtl/rz_lc_$(LC_SYNTH_SIZE).f))
+LC_TOP_YOSYS  = read_slang $(LC_TOP_PARAMS) -f $(LC_TOP_DIR)/stubs/stubs.f --top rz_lc_top \
+                --keep-hierarchy; hierarchy -top rz_lc_top; \
+                $(foreach unit,$(LC_UNITS),rename $(unit)$$rz_lc_top.$(unit:rz_lc_%=u_%) $(unit); \
+                chtype -set $(unit) rz_lc_top/$(unit:rz_lc_%=u_%); blackbox $(unit);) \
+                opt_clean; select rz_lc_top; write_verilog -noattr -noexpr -selected \
+                $(LC_TOP_DIR)/rz_lc_top.v
+
+lc-model-%: lc-unit-%
+	flock $(LC_MODEL_LOCK) $(LC_FLOW) WORK_HOME=$(LC_SYNTH_DIR)_$* SRC_ROOT=$(LC_UNITS_SRC) \
+	  LC_SIZE=$(LC_SYNTH_SIZE) LC_TOP=$* run RUN_SCRIPT=$(SYN_DIR)/unit_model.tcl \
+	  RUN_LOG_NAME_STEM=rz_model
+
+synth-lc-top: $(addprefix lc-model-,$(LC_UNITS))
+	mkdir -p $(LC_TOP_DIR)
+	cd $(LC_UNITS_SRC) && python3 $(SYN_DIR)/unit_stubs.py --files rtl/rz_lc_files.f \
+	  --top rtl/rz_lc_top.sv --out $(LC_TOP_DIR)/stubs $(LC_UNITS)
+	cd $(LC_UNITS_SRC) && yosys -q -l $(LC_TOP_DIR)/yosys.log -p '$(LC_TOP_YOSYS)'
+	RZ_LIBS="$(foreach unit,$(LC_UNITS),$(LC_SYNTH_DIR)_$(unit)/results/asap7/$(unit)_$(LC_SYNTH_SIZE)/base/$(unit)_WC.lib)" \
+	RZ_NETLIST=$(LC_TOP_DIR)/rz_lc_top.v RZ_SDC=$(SYN_DIR)/constraints.sdc \
+	RZ_REPORT=$(LC_TOP_DIR)/rz_lc_top_timing.txt RZ_TOP=rz_lc_top \
+	RZ_UNITS="$(foreach unit,$(LC_UNITS),$(unit:rz_lc_%=u_%))" \
+	  sta -no_init -exit $(SYN_DIR)/top_timing.tcl > $(LC_TOP_DIR)/sta.log 2>&1 \
+	  || { tail -20 $(LC_TOP_DIR)/sta.log; exit 1; }
+	cat $(LC_TOP_DIR)/rz_lc_top_timing.txt
 
 # -----------------------------------------------------------------------------
 # Layout of the small build with its macros, both corners

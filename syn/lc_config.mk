@@ -10,7 +10,10 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 # SRC_ROOT is the tree that holds rtl/, normally a snapshot taken by
 # syn/Makefile. LC_SIZE names a build (large or small), whose parameters are
 # read from its rtl/rz_lc_<size>.f so that synthesis and simulation agree.
+# LC_TOP may also name one unit, which is then synthesized on its own with its
+# interface ports flattened into plain ports.
 LC_SIZE  ?= large
+LC_TOP   ?= rz_lc_top
 SRC_ROOT ?= $(abspath $(SYN_DIR)/..)
 
 LC_SIZE_FILE := $(SRC_ROOT)/rtl/rz_lc_$(LC_SIZE).f
@@ -21,8 +24,8 @@ ifeq ($(strip $(LC_PARAMS)),)
 endif
 
 export PLATFORM           = asap7
-export DESIGN_NAME        = rz_lc_top
-export DESIGN_NICKNAME    = rz_lc_$(LC_SIZE)
+export DESIGN_NAME        = $(LC_TOP)
+export DESIGN_NICKNAME    = $(if $(filter rz_lc_top,$(LC_TOP)),rz_lc,$(LC_TOP))_$(LC_SIZE)
 export VERILOG_FILES      = $(addprefix $(SRC_ROOT)/,$(shell cat $(SRC_ROOT)/rtl/rz_lc_files.f))
 export VERILOG_TOP_PARAMS = $(LC_PARAMS)
 export VERILOG_DEFINES    = -DRZ_LC_ASAP7_MACROS

@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Environment: RZ_LIBS (standard cells of the corner, then one model per
-# unit), RZ_NETLIST, RZ_SDC, RZ_REPORT and RZ_UNITS (instance names).
+# unit), RZ_NETLIST, RZ_SDC, RZ_REPORT, RZ_UNITS (instance names) and RZ_TOP
+# (top module, rz_top if unset).
 
 set path_count 10
 set summary    [open $::env(RZ_REPORT) w]
@@ -42,7 +43,11 @@ foreach lib $::env(RZ_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(RZ_NETLIST)
-link_design rz_top
+if {[info exists ::env(RZ_TOP)]} {
+  link_design $::env(RZ_TOP)
+} else {
+  link_design rz_top
+}
 read_sdc $::env(RZ_SDC)
 
 # The models hold the clock tree of their unit, and the top adds none
