@@ -133,7 +133,7 @@ LC_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 define lc_macro_count
 @netlist=$(1)/results/asap7/rz_lc_$(2)/base/1_2_yosys.v; \
-macros=$$(grep -cE '^ *fakeram7_[0-9x]+ ' $$netlist); \
+macros=$$(grep -cE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' $$netlist); \
 echo "design rz_lc_$(2) RAM macros $$macros"; \
 test "$$macros" -gt 0 || { echo "FAIL: no RAM macro in $$netlist"; exit 1; }
 endef
