@@ -293,12 +293,19 @@ synth-units:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
-# Line-card manager: the large build synthesized and timed, the small build laid
-# out with its RAM macros
-.PHONY: synth-lc pnr-lc
+# Line-card manager: the large build synthesized and timed whole, unit by unit,
+# or as a top over unit timing models, and the small build laid out with its
+# RAM macros
+.PHONY: synth-lc synth-lc-units synth-lc-top pnr-lc
 
 synth-lc:
 	$(MAKE) -C syn synth-lc BUILD=$(abspath $(BUILD))/lcsyn
+
+synth-lc-units:
+	$(MAKE) -C syn synth-lc-units BUILD=$(abspath $(BUILD))/lcsyn
+
+synth-lc-top:
+	$(MAKE) -C syn synth-lc-top BUILD=$(abspath $(BUILD))/lcsyn
 
 pnr-lc:
 	$(MAKE) -C syn pnr-lc BUILD=$(abspath $(BUILD))/lcsyn
@@ -350,6 +357,51 @@ gate:
 	  echo "pass  $(GATE_TEST) $(GATE_SEED) and the reference model's trace check"; \
 	else \
 	  echo "FAIL  $(GATE_TEST) $(GATE_SEED), see $$run"; failed=1; \
+	fi; \
+	exit $$failed
+
+# The line-card manager's small-build netlist, synthesized by make pnr-lc,
+# runs the same two checks, with macro models of dv/gate in place of the RAMs
+# and dv/model/check_lc_trace.py as the trace check.
+GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/small_pnr/results/asap7/rz_lc_small/base/1_2_yosys.v
+GATE_LC_TEST    ?= deq_basic
+GATE_LC_SEED    ?= amber_fox
+GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc
+GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv
+
+.PHONY: gate-lc
+
+gate-lc:
+	@test -n "$(FLOW_HOME)" || { echo "gate-lc: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -f "$(GATE_LC_NETLIST)" || { echo "gate-lc: FAIL, no netlist at $(GATE_LC_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_LC_DIR)/reset $(GATE_LC_DIR)/top/run
+	iverilog -g2012 -s tb_rz_lc_gate_reset -o $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp \
+	  -c dv/gate/cells.f $(GATE_LC_MODELS) $(GATE_LC_NETLIST) dv/gate/tb_rz_lc_gate_reset.sv
+	$(VERILATOR) $(VL_GATE_FLAGS) rtl/rz_lc_pkg.sv -f dv/lc_tb/files.f -f dv/gate/cells.f \
+	  $(GATE_LC_MODELS) $(GATE_LC_NETLIST) --top-module tb_rz_lc_top --Mdir $(GATE_LC_DIR)/top \
+	  -o tb_rz_lc_top > $(GATE_LC_DIR)/top/build.log 2>&1 \
+	  || { echo "gate-lc: FAIL, see $(GATE_LC_DIR)/top/build.log"; exit 1; }
+	@failed=0; \
+	for cycles in $(GATE_RESETS); do \
+	  for data in zero unknown; do \
+	    log=$(GATE_LC_DIR)/reset/reset_$${cycles}_$${data}.log; \
+	    flag=; if [ $$data = unknown ]; then flag=+UNKNOWN_DATA; fi; \
+	    if vvp -n $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp +RESET_CYCLES=$$cycles $$flag \
+	         > $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
+	      echo "pass  reset of $$cycles cycle(s), $$data idle data"; \
+	    else \
+	      echo "FAIL  reset of $$cycles cycle(s), $$data idle data, see $$log"; failed=1; \
+	    fi; \
+	  done; \
+	done; \
+	run=$(GATE_LC_DIR)/top/run; \
+	if (cd $$run && $(GATE_LC_DIR)/top/tb_rz_lc_top +TEST=$(GATE_LC_TEST) +SEED=$(GATE_LC_SEED) \
+	      > sim.log 2>&1) \
+	     && grep -q "TEST PASSED" $$run/sim.log \
+	     && $(PYTHON) dv/model/check_lc_trace.py $$run/trace.log > $$run/model_check.log 2>&1; then \
+	  echo "pass  $(GATE_LC_TEST) $(GATE_LC_SEED) and the reference model's trace check"; \
+	else \
+	  echo "FAIL  $(GATE_LC_TEST) $(GATE_LC_SEED), see $$run"; failed=1; \
 	fi; \
 	exit $$failed
 

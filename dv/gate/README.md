@@ -17,6 +17,9 @@ The files are listed in the following table.
 |---|---|
 | tb_rz_gate_reset.sv | Reset testbench for Icarus, plain SystemVerilog without classes |
 | cells.f | ASAP7 cell models and the flow's empty tap, filler and decap cells, found through FLOW_HOME |
+| tb_rz_lc_gate_reset.sv | Reset testbench of the line-card manager for Icarus |
+| fakeram7_2048x39.sv | Model of the one-port RAM macro of the line-card manager |
+| fakeregfile_128x64.sv | Model of the two-port register file macro of the line-card manager |
 
 ## 2 Running
 
@@ -128,7 +131,55 @@ The testbench built by that run also passed the trace check with greedy_basic
 (cobalt_heron), greedy_age (quiet_river) and greedy_equal_weights (amber_fox),
 each run by hand.
 
-## 6 Known Issues
+## 6 Line-Card Manager
+
+`make gate-lc` runs the same two checks on the synthesized netlist of the
+manager's small build (16 outputs, 8 classes, 4 sources, 1,024 cells), as
+written by `make pnr-lc`. The variables of the target are listed in the
+following table. GATE_RESETS is shared with `make gate`.
+
+| Variable | Default | Meaning |
+|---|---|---|
+| GATE_LC_NETLIST | Synthesized netlist of `make pnr-lc` under the build folder (results/asap7/rz_lc_small/base/1_2_yosys.v) | Netlist to simulate, which must be a small build of rz_lc_top |
+| GATE_LC_TEST | deq_basic | Top-level test of dv/lc_tb run on the netlist |
+| GATE_LC_SEED | amber_fox | Seed name of that test |
+
+The netlist holds the RAM macros as instances, so the target compiles the
+models of this folder in their place. The flow's own Verilog model of
+fakeram7_2048x39 ORs the write data into the old word, and its model of
+fakeregfile_128x64 has the pins of a one-port RAM, while the Liberty and LEF
+views have separate read and write ports with a bit mask. The models follow
+the Liberty pins. A read returns the word as it was before the clock edge,
+and the output is X after an edge at which the macro was not enabled. In the
+register file a bit written at the same edge as it is read reads X, and an
+unknown enable, address or mask bit leaves the bits it may have written X.
+
+The reset testbench checks the following control outputs in every cycle
+after the first clock edge: s_enq_tready_o, m_enq_rsp_valid_o, pause_o,
+m_deq_valid_o, s_rel_tready_o, m_rep_tvalid_o, irq_o, pready_o and pslverr_o.
+The fields of the response, descriptor and report channels and prdata_o must
+be known while their qualifier is high. The testbench also checks the
+following values, all taken from the Line-Card Interface Specification.
+
+| Cycle after reset | Check | Section |
+|---|---|---|
+| While rst_ni is low | Both treadys, every valid, pause_o, irq_o, prdata_o and pslverr_o are 0, pready_o is 1 | 9 |
+| Every cycle | s_enq_tready_o is high in even cycles (E) and low in odd cycles (D), pause_o and irq_o are 0, pready_o is 1 | 3, 4.1 |
+| 0 to 7 | ID reads 0x4C430100, PARAM reads 0x0A040810, an unmapped read returns 0 with pslverr_o, FREE_CELLS reads 1,024 | 8.1, 8.2 |
+| Up to 8 | The first report taken is a resync report, with rep_resync_i high from reset until it is taken | 7.6 |
+| 10 | CTRL enables admission | 8.2 |
+| 20 on | Eight requests to outputs 0 to 3, class 0, source 0, each admitted with the next address from 0 | 4.1, 6.2 |
+| 120 on | Eight grants, two per output, each giving a descriptor with the address of its output's next cell, class 0, source 0, no discard | 5.2 |
+| After each descriptor | Its address is released and taken | 6.1 |
+| 392 to 395 | ERR_STATUS reads 0 and FREE_CELLS reads 1,024 | 6.2, 8.5 |
+
+The top-level test is built by Verilator from rtl/rz_lc_pkg.sv, the files
+of dv/lc_tb, the cell and macro models and the netlist. The testbench reads
+no signal inside the block, so it runs unchanged. It passes when it prints
+TEST PASSED and `dv/model/check_lc_trace.py` accepts its trace. The checker
+modules of rtl/assert are not bound.
+
+## 7 Known Issues
 
 - A reset of one cycle leaves s_rep_tready_o unknown. The change flags of the
   VOQ rows (flip-flops g_row[i].u_row.changed_q in rz_voq_state) have no reset.
