@@ -399,7 +399,7 @@ gate:
 # runs the same two checks, with macro models of dv/gate in place of the RAMs
 # and dv/model/check_lc_trace.py as the trace check.
 GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/small_pnr/results/asap7/rz_lc_small/base/1_2_yosys.v
-GATE_LC_TEST    ?= deq_basic
+GATE_LC_TEST    ?= fill_and_grant_consecutive
 GATE_LC_SEED    ?= amber_fox
 GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc
 GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv

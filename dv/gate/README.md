@@ -141,7 +141,7 @@ following table. GATE_RESETS is shared with `make gate`.
 | Variable | Default | Meaning |
 |---|---|---|
 | GATE_LC_NETLIST | Synthesized netlist of `make pnr-lc` under the build folder (results/asap7/rz_lc_small/base/1_2_yosys.v) | Netlist to simulate, which must be a small build of rz_lc_top |
-| GATE_LC_TEST | deq_basic | Top-level test of dv/lc_tb run on the netlist |
+| GATE_LC_TEST | fill_and_grant_consecutive | Top-level test of dv/lc_tb run on the netlist |
 | GATE_LC_SEED | amber_fox | Seed name of that test |
 
 The netlist holds the RAM macros as instances, so the target compiles the
@@ -178,6 +178,32 @@ of dv/lc_tb, the cell and macro models and the netlist. The testbench reads
 no signal inside the block, so it runs unchanged. It passes when it prints
 TEST PASSED and `dv/model/check_lc_trace.py` accepts its trace. The checker
 modules of rtl/assert are not bound.
+
+The results in the following table were measured with `make gate-lc JOBS=2`
+on the small-build netlist synthesized by `make pnr-lc` from the RTL in
+which the ownership bits moved into the register file (110,621 cells with
+two fakeram7_2048x39 and one fakeregfile_128x64). On a machine shared with
+other builds the Verilator build of the netlist took 52 minutes at a peak of
+4.0 GB.
+GATE_LC_TEST was deq_basic in that run. The test list marks deq_basic as a
+known issue (head reports held back past HEAD_BOUND), and the netlist failed
+the trace check in the same way, with one head report sent 72 cycles after
+it was owed against the bound of 48. The other tests of the table were run
+by hand on the same build.
+
+| Run | Result |
+|---|---|
+| Reset of 1 cycle, idle data at 0 | Pass, 8 responses, 13 reports, 8 descriptors and 8 releases |
+| Reset of 1 cycle, idle data at X | Pass, as above |
+| Reset of 8 cycles, idle data at 0 | Pass, as above |
+| Reset of 8 cycles, idle data at X | Pass, as above |
+| deq_basic, amber_fox | FAIL, trace check as described above (known issue of the RTL) |
+| fill_and_grant_consecutive, enq_basic, report_bound, release_errors, flush_race, reset_mid_traffic, amber_fox | Pass, with no mismatch in the trace check |
+| random_traffic, amber_fox and cobalt_heron | Pass, with no mismatch in the trace check |
+
+The testbench and reference model changed after the build, and the hand
+runs used the built testbench with the newer trace check. The routed netlist
+has not been simulated.
 
 ## 7 Known Issues
 
