@@ -60,25 +60,31 @@ set units   [get_cells $::env(RZ_UNITS)]
 set inputs  [all_inputs -no_clocks]
 set outputs [all_outputs]
 
+# A search frees the paths of the one before, so each result is read at once
 set unit_paths [find_timing_paths -from $units -to $units -group_path_count $path_count \
                   -endpoint_path_count 1 -sort_by_slack]
-set in_paths   [find_timing_paths -from $inputs -to $units -group_path_count 1]
-set out_paths  [find_timing_paths -from $units -to $outputs -group_path_count 1]
-set thru_paths [find_timing_paths -from $inputs -to $outputs -group_path_count 1]
+set unit_worst [worst $unit_paths]
+set unit_rows  {}
+foreach path_end $unit_paths {
+  set points [get_property $path_end points]
+  set first  [get_full_name [get_property [lindex $points 0] pin]]
+  set last   [get_full_name [get_property [lindex $points end] pin]]
+  lappend unit_rows [format "  %8.1f  %s > %s" [get_property $path_end slack] $first $last]
+}
+set in_worst   [worst [find_timing_paths -from $inputs -to $units -group_path_count 1]]
+set out_worst  [worst [find_timing_paths -from $units -to $outputs -group_path_count 1]]
+set thru_worst [worst [find_timing_paths -from $inputs -to $outputs -group_path_count 1]]
 
 say "Worst setup slack in ps at the corner of the models"
-say [format "  %-28s %s" "unit to unit" [worst $unit_paths]]
-say [format "  %-28s %s" "input port to unit" [worst $in_paths]]
-say [format "  %-28s %s" "unit to output port" [worst $out_paths]]
-say [format "  %-28s %s" "input port to output port" [worst $thru_paths]]
+say [format "  %-28s %s" "unit to unit" $unit_worst]
+say [format "  %-28s %s" "input port to unit" $in_worst]
+say [format "  %-28s %s" "unit to output port" $out_worst]
+say [format "  %-28s %s" "input port to output port" $thru_worst]
 
 say ""
-say "Worst unit-to-unit paths"
-foreach path_end $unit_paths {
-  set start [get_property $path_end startpoint]
-  set end   [get_property $path_end endpoint]
-  say [format "  %8.1f  %s > %s" [get_property $path_end slack] [get_full_name $start] \
-         [get_full_name $end]]
+say "Worst unit-to-unit paths, from the launching unit's output pin to the capturing unit's input pin"
+foreach row $unit_rows {
+  say $row
 }
 
 close $summary
