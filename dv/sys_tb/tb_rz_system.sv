@@ -37,9 +37,9 @@ module tb_rz_system;
   localparam int AGE_LIMIT = 64;
 
   // Traffic phases in slots, and the drain limit
-  localparam int UNIFORM_SLOTS = 1500;
-  localparam int INCAST_SLOTS = 750;
-  localparam int MIXED_SLOTS = 1500;
+  localparam int UNIFORM_SLOTS = 8000;
+  localparam int INCAST_SLOTS = 4000;
+  localparam int MIXED_SLOTS = 8000;
   localparam int DRAIN_LIMIT_SLOTS = 3000;
   localparam int IDLE_CHECK_SLOTS = 4 * FRAME_LEN;
   localparam real UNIFORM_LOAD = 0.8;
