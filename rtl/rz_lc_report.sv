@@ -27,6 +27,7 @@ module rz_lc_report
     input  logic               rep_resync_i,
 
     rz_lc_cfg_if.unit     cfg,
+    rz_lc_enq_if.monitor  enq,
     rz_lc_grant_if.report grant,
     rz_lc_depart_if.unit  depart,
     rz_lc_qstat_if.report qstat,
@@ -36,6 +37,8 @@ module rz_lc_report
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
+  localparam int CLASS_W = $clog2(N_CLASSES);
+  localparam int QUEUE_W = OUTPUT_W + CLASS_W;
   localparam int PEND_W = $clog2(2 * GRANT_FIFO_DEPTH + 1);
   localparam int DIFF_W = CNT_W + 2;
   localparam int STEP_W = 3;
@@ -45,9 +48,12 @@ module rz_lc_report
   localparam int COUNT_MAX = (1 << REP_COUNT_W) - 1;
   localparam int AGE_W = 3;
 
-  // A head report may carry stamps read up to four cycles before it rises
+  // Stamp age in cycles since the read. A head report rises one cycle after
+  // its launch and may carry the state of four cycles before that, and a read
+  // in the cycle after a commit of its output shows the state one cycle older.
   localparam logic [AGE_W-1:0] AGE_LOAD = AGE_W'(2);
   localparam logic [AGE_W-1:0] AGE_LAST = AGE_W'(3);
+  localparam logic [AGE_W-1:0] AGE_LAG_LAST = AGE_W'(2);
 
   typedef logic [OUTPUT_W-1:0] output_t;
   typedef logic [CNT_W-1:0] count_t;
@@ -138,6 +144,23 @@ module rz_lc_report
     return grant_valid_i && grant_port_i == index;
   endfunction
 
+  // Change of Q seen by one output this cycle
+  output_t enq_output;
+
+  assign enq_output = enq.queue_index[QUEUE_W-1:CLASS_W];
+
+  function automatic step_t queue_step(input output_t index);
+    step_t step;
+    step = '0;
+    if (enq.valid && enq_output == index) begin
+      step = step + step_t'(1);
+    end
+    if (depart.valid && depart.out_index == index) begin
+      step = step - step_t'(1);
+    end
+    return step;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Report register and resync
   // ---------------------------------------------------------------------------
@@ -172,82 +195,87 @@ module rz_lc_report
   output_t                pick_output_q;
   output_t                pointer_q;
 
-  // Fetch stage
+  // Fetch stage, counts of the start of the current cycle
   logic                   fetch_valid_q;
   output_t                fetch_output_q;
+  count_t                 fetch_queue_q;
   logic    [  PEND_W-1:0] fetch_pending_q;
   count_t                 fetch_shadow_q;
 
   // Stamps read in the previous cycle
   head_t   [N_PADDED-1:0] stamp_q;
   output_t                stamp_output_q;
-  logic                   stamp_fresh_q;
+  logic                   stamp_lag_q;
 
-  // Compute stage
+  // Compute stage. The differences are those of the start of the current
+  // cycle: calc_diff_q is Q - G and calc_excess_q is Q - G - SH.
   logic                   calc_valid_q;
   output_t                calc_output_q;
-  diff_t                  calc_pending_q;
+  diff_t                  calc_diff_q;
+  diff_t                  calc_excess_q;
   count_t                 calc_shadow_q;
-  diff_t                  calc_base_q;
+  logic                   calc_count_done_q;
+  logic                   calc_head_done_q;
+  logic                   calc_head_owed_q;
   head_t   [N_GROUPS-1:0] calc_head_q;
-  logic                   calc_head_fresh_q;
   logic    [   AGE_W-1:0] calc_head_age_q;
+  logic                   calc_head_lag_q;
+  logic                   calc_head_clean_q;
 
-  // Head marks, one cycle after the dequeue commit
+  // Commits seen one cycle late, when the queue installs the next head
   logic                   mark_valid_q;
   output_t                mark_output_q;
-  logic                   head_launch_q;
-  output_t                head_launch_output_q;
-  logic                   head_covered_q;
 
-  // The new head of a dequeued queue is installed in the cycle after the
-  // commit, so stamps read up to that cycle no longer count for a head report.
+  // A read in a marking cycle still shows the head that the commit removed
   function automatic logic marking(input output_t index);
     return mark_valid_q && mark_output_q == index;
   endfunction
 
-  // A head rising in the cycle after a commit covers that commit too, so a
-  // commit in the launch cycle holds the head back and marks it again.
-  function automatic logic departing(input output_t index);
-    return depart.valid && depart.out_index == index;
+  function automatic logic heading(input output_t index);
+    return qstat.head_event && qstat.head_output == index;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Launch decision
   // ---------------------------------------------------------------------------
+  step_t  calc_queue_step;
   step_t  calc_pending_step;
   logic   calc_decrement;
-  diff_t  pending_next;
-  diff_t  base_next;
-  diff_t  queue_next;
   diff_t  diff_next;
-  count_t shadow_next;
   diff_t  excess_next;
+  count_t shadow_next;
   count_t deficit_next;
   logic   launch_arrival;
   logic   launch_discard;
   count_t launch_count;
+  logic   count_todo;
+  logic   count_go;
   head_t  launch_head;
   logic   launch_head_owed;
-  logic   launch_head_usable;
+  logic   head_todo;
+  logic   head_age_ok;
+  logic   head_ready;
+  logic   head_gone;
+  logic   arrival_first;
+  logic   head_go;
   logic   calc_launch;
+  logic   launch_is_head;
+  logic   calc_stay;
   logic   calc_drop;
   logic   calc_head_clear;
   logic   calc_free;
   logic   l2_block;
 
   always_comb begin
-    // Q is read live, so only an enqueue committed in this cycle is missed
+    // Values of the start of the next cycle, the one in which a launch rises
+    calc_queue_step = queue_step(calc_output_q);
     calc_pending_step = pending_step(calc_output_q);
     calc_decrement = granted(calc_output_q) && calc_shadow_q != '0;
-    pending_next = calc_pending_q + DIFF_W'(calc_pending_step);
+    diff_next = calc_diff_q + DIFF_W'(calc_queue_step) - DIFF_W'(calc_pending_step);
+    excess_next = calc_excess_q + DIFF_W'(calc_queue_step) - DIFF_W'(calc_pending_step) +
+        DIFF_W'(signed'({1'b0, calc_decrement}));
     shadow_next = calc_shadow_q - CNT_W'(calc_decrement);
-    base_next = calc_base_q + DIFF_W'(calc_pending_step) - DIFF_W'(signed'({1'b0, calc_decrement}));
-    queue_next = DIFF_W'(qstat.count[calc_output_q]) -
-        DIFF_W'(signed'({1'b0, departing(calc_output_q)}));
-    diff_next = queue_next - pending_next;
-    excess_next = queue_next - base_next;
-    deficit_next = CNT_W'(base_next - queue_next);
+    deficit_next = CNT_W'(-excess_next);
 
     launch_arrival = 1'b0;
     launch_discard = 1'b0;
@@ -262,42 +290,55 @@ module rz_lc_report
       launch_discard = 1'b1;
       launch_count   = deficit_next;
     end
+    count_todo = (launch_arrival || launch_discard) && !calc_count_done_q;
+    count_go = count_todo && !(launch_discard && l2_block);
 
     launch_head = calc_head_q[0];
     for (int g = 1; g < N_GROUPS; g++) begin
       launch_head = older_head(launch_head, calc_head_q[g]);
     end
     launch_head_owed = head_owed_q[calc_output_q];
-    launch_head_usable = calc_head_fresh_q && !marking(calc_output_q) &&
-        !departing(calc_output_q) && calc_head_age_q <= AGE_LAST;
+    head_todo = launch_head_owed && !calc_head_done_q;
+    head_age_ok = calc_head_age_q <= (calc_head_lag_q ? AGE_LAG_LAST : AGE_LAST);
+    head_ready = head_age_ok && launch_head.valid;
+    head_gone = head_age_ok && !launch_head.valid && calc_head_clean_q;
+    arrival_first = launch_arrival && shadow_next == '0;
+    head_go = head_todo && head_ready && !arrival_first;
   end
 
   // A discard launched in B + 1 would rise in B + 2 without the grant of the
   // serve in B + 1, so it waits one cycle and takes that grant in.
   assign l2_block = slot_start_q;
 
-  // Count before head. A head whose stamps predate a newer dequeue is dropped
-  // and picked again on a later visit.
+  // One visit sends the head and the count, the head first unless the
+  // scheduler's count is 0, in which case it would drop the head. A head built
+  // from stamps read before a later commit is sent but leaves the head owed.
+  // A head whose stamps are too old waits for new ones from the stamp port.
   always_comb begin
     calc_launch     = 1'b0;
+    launch_is_head  = 1'b0;
+    calc_stay       = 1'b0;
     calc_drop       = 1'b0;
     calc_head_clear = 1'b0;
     if (calc_valid_q && !resync_busy) begin
-      if (launch_arrival || launch_discard) begin
-        calc_launch = report_free && !(launch_discard && l2_block);
-      end else if (launch_head_owed && launch_head_usable && launch_head.valid) begin
+      if (head_go) begin
         calc_launch     = report_free;
-        calc_head_clear = report_free;
-      end else if (launch_head_owed && launch_head_usable) begin
+        launch_is_head  = 1'b1;
+        calc_stay       = count_todo;
+        calc_head_clear = report_free && calc_head_clean_q;
+      end else if (count_go) begin
+        calc_launch = report_free;
+        calc_stay   = head_todo;
+      end else if (!count_todo && head_todo && head_gone) begin
         calc_drop       = 1'b1;
         calc_head_clear = 1'b1;
-      end else begin
+      end else if (!count_todo && (!head_todo || arrival_first)) begin
         calc_drop = 1'b1;
       end
     end
   end
 
-  assign calc_free = !calc_valid_q || calc_launch || calc_drop;
+  assign calc_free = !calc_valid_q || (calc_launch && !calc_stay) || calc_drop;
 
   // ---------------------------------------------------------------------------
   // Round-robin pick
@@ -330,7 +371,8 @@ module rz_lc_report
     if (calc_valid_q) begin
       busy[calc_output_q] = 1'b1;
     end
-    if (report_valid_q && report_q.kind != REP_RESYNC) begin
+    // A report accepted now is in the shadow before a new pick reads it
+    if (report_valid_q && !accept && report_q.kind != REP_RESYNC) begin
       busy[report_output_q] = 1'b1;
     end
     candidate = work_q & ~busy;
@@ -374,30 +416,64 @@ module rz_lc_report
   end
 
   // ---------------------------------------------------------------------------
-  // Fetch
+  // Stamp port
   // ---------------------------------------------------------------------------
-  // The stamp port is steered by registers only. It reads the picked output,
-  // or the fetch stage's own output when its last read served another one,
-  // or the compute stage's output while the report register is full. The
-  // fetch stage moves on only with stamps of its own output.
+  // The port is steered by registers and tready only. It reads the picked
+  // output, the fetch stage's output while the compute stage is expected to
+  // hold, or the compute stage's output while that stage needs newer stamps
+  // for its head. The fetch stage moves on only with stamps of its own output.
+  logic calc_diff_negative;
+  logic calc_count_likely;
+  logic calc_discard_likely;
+  logic calc_arrival_first;
+  logic calc_age_ok_next;
+  logic calc_head_pending;
+  logic calc_head_waits;
+  logic stamp_refresh;
+  logic stamp_renew;
+  logic stamp_again;
+  logic stamp_hold;
   output_t stamp_index;
-  logic    stamp_refresh;
-  logic    stamp_again;
+
+  always_comb begin
+    calc_diff_negative = calc_diff_q < 0;
+    calc_count_likely = !calc_count_done_q &&
+        (calc_diff_negative ? calc_shadow_q != '0 : calc_excess_q != '0);
+    calc_discard_likely = calc_diff_negative || calc_excess_q < 0;
+    calc_arrival_first = calc_count_likely && !calc_diff_negative && calc_excess_q > 0 &&
+        calc_shadow_q == '0;
+    calc_age_ok_next = calc_head_age_q < (calc_head_lag_q ? AGE_LAG_LAST : AGE_LAST);
+    calc_head_pending = calc_valid_q && calc_head_owed_q && !calc_head_done_q;
+    calc_head_waits = calc_head_pending && (calc_arrival_first || !head_age_ok);
+  end
 
   assign stamp_refresh = calc_valid_q && !report_free;
+  assign stamp_renew = calc_head_waits && !calc_age_ok_next && stamp_output_q != calc_output_q;
   assign stamp_again = fetch_valid_q && !fetch_ready;
-  assign stamp_index = stamp_refresh ? calc_output_q : stamp_again ? fetch_output_q : pick_output_q;
+  assign stamp_hold = fetch_valid_q && (calc_head_waits ||
+                                        (calc_head_pending && calc_count_likely) ||
+                                        (calc_valid_q && calc_count_likely &&
+                                         calc_discard_likely && slot_start_q));
+  assign stamp_index = (stamp_refresh || stamp_renew) ? calc_output_q :
+      (stamp_again || stamp_hold) ? fetch_output_q : pick_output_q;
   assign qstat.stamp_output = stamp_index;
 
+  // ---------------------------------------------------------------------------
+  // Fetch
+  // ---------------------------------------------------------------------------
   // Counts of the start of the next cycle, held ones follow this cycle's changes
+  count_t              pick_queue;
   logic   [PEND_W-1:0] pick_pending;
   count_t              pick_shadow;
+  count_t              held_queue;
   logic   [PEND_W-1:0] held_pending;
   count_t              held_shadow;
 
   always_comb begin
+    pick_queue   = qstat.count[pick_output_q] + CNT_W'(queue_step(pick_output_q));
     pick_pending = pending_q[pick_output_q] + PEND_W'(pending_step(pick_output_q));
     pick_shadow  = shadow_granted[pick_output_q];
+    held_queue   = fetch_queue_q + CNT_W'(queue_step(fetch_output_q));
     held_pending = fetch_pending_q + PEND_W'(pending_step(fetch_output_q));
     held_shadow  = fetch_shadow_q - CNT_W'(granted(fetch_output_q) && fetch_shadow_q != '0);
   end
@@ -406,11 +482,12 @@ module rz_lc_report
     if (!rst_ni) begin
       fetch_valid_q   <= 1'b0;
       fetch_output_q  <= '0;
+      fetch_queue_q   <= '0;
       fetch_pending_q <= '0;
       fetch_shadow_q  <= '0;
       stamp_q         <= '0;
       stamp_output_q  <= '0;
-      stamp_fresh_q   <= 1'b0;
+      stamp_lag_q     <= 1'b0;
     end else begin
       if (resync_busy) begin
         fetch_valid_q <= 1'b0;
@@ -419,15 +496,17 @@ module rz_lc_report
       end
       if (fetch_free) begin
         fetch_output_q  <= pick_output_q;
+        fetch_queue_q   <= pick_queue;
         fetch_pending_q <= pick_pending;
         fetch_shadow_q  <= pick_shadow;
       end else begin
+        fetch_queue_q   <= held_queue;
         fetch_pending_q <= held_pending;
         fetch_shadow_q  <= held_shadow;
       end
 
       stamp_output_q <= stamp_index;
-      stamp_fresh_q  <= !marking(stamp_index);
+      stamp_lag_q    <= marking(stamp_index);
       for (int c = 0; c < N_PADDED; c++) begin
         if (c < N_CLASSES) begin
           stamp_q[c].valid <= qstat.stamp_nonempty[c];
@@ -442,17 +521,17 @@ module rz_lc_report
   // ---------------------------------------------------------------------------
   // Compute
   // ---------------------------------------------------------------------------
-  diff_t                 load_pending;
-  count_t                load_shadow;
-  head_t  [N_GROUPS-1:0] load_head;
-  head_t                 pair_low;
-  head_t                 pair_high;
-  logic                  calc_load;
-  logic                  head_refresh;
+  diff_t                load_diff;
+  diff_t                load_excess;
+  head_t [N_GROUPS-1:0] load_head;
+  head_t                pair_low;
+  head_t                pair_high;
+  logic                 calc_load;
+  logic                 head_refresh;
 
   always_comb begin
-    load_pending = DIFF_W'(held_pending);
-    load_shadow  = held_shadow;
+    load_diff   = diff_t'(held_queue) - diff_t'(held_pending);
+    load_excess = load_diff - diff_t'(held_shadow);
     for (int g = 0; g < N_GROUPS; g++) begin
       pair_low     = older_head(stamp_q[GROUP_SIZE*g], stamp_q[GROUP_SIZE*g+1]);
       pair_high    = older_head(stamp_q[GROUP_SIZE*g+2], stamp_q[GROUP_SIZE*g+3]);
@@ -467,34 +546,49 @@ module rz_lc_report
     if (!rst_ni) begin
       calc_valid_q      <= 1'b0;
       calc_output_q     <= '0;
-      calc_pending_q    <= '0;
+      calc_diff_q       <= '0;
+      calc_excess_q     <= '0;
       calc_shadow_q     <= '0;
-      calc_base_q       <= '0;
+      calc_count_done_q <= 1'b0;
+      calc_head_done_q  <= 1'b0;
+      calc_head_owed_q  <= 1'b0;
       calc_head_q       <= '0;
-      calc_head_fresh_q <= 1'b0;
       calc_head_age_q   <= '0;
+      calc_head_lag_q   <= 1'b0;
+      calc_head_clean_q <= 1'b0;
     end else if (resync_busy) begin
       calc_valid_q <= 1'b0;
     end else if (calc_free) begin
       calc_valid_q      <= calc_load;
       calc_output_q     <= fetch_output_q;
-      calc_pending_q    <= load_pending;
-      calc_shadow_q     <= load_shadow;
-      calc_base_q       <= load_pending + DIFF_W'(load_shadow);
+      calc_diff_q       <= load_diff;
+      calc_excess_q     <= load_excess;
+      calc_shadow_q     <= held_shadow;
+      calc_count_done_q <= 1'b0;
+      calc_head_done_q  <= 1'b0;
+      calc_head_owed_q  <= head_owed_q[fetch_output_q] || heading(fetch_output_q);
       calc_head_q       <= load_head;
-      calc_head_fresh_q <= stamp_fresh_q && !marking(fetch_output_q);
       calc_head_age_q   <= AGE_LOAD;
+      calc_head_lag_q   <= stamp_lag_q;
+      calc_head_clean_q <= !stamp_lag_q && !marking(fetch_output_q);
     end else begin
-      // Held: follow this cycle's grants and departures
-      calc_pending_q <= pending_next;
-      calc_shadow_q  <= shadow_next;
-      calc_base_q    <= base_next;
+      // Held: follow this cycle's enqueues, grants and departures
+      calc_diff_q      <= diff_next;
+      calc_excess_q    <= excess_next;
+      calc_shadow_q    <= shadow_next;
+      calc_head_owed_q <= calc_head_owed_q || heading(calc_output_q);
+      if (calc_launch && launch_is_head) begin
+        calc_head_done_q <= 1'b1;
+      end else if (calc_launch) begin
+        calc_count_done_q <= 1'b1;
+      end
       if (head_refresh) begin
         calc_head_q       <= load_head;
-        calc_head_fresh_q <= stamp_fresh_q && !marking(calc_output_q);
         calc_head_age_q   <= AGE_LOAD;
+        calc_head_lag_q   <= stamp_lag_q;
+        calc_head_clean_q <= !stamp_lag_q && !marking(calc_output_q);
       end else begin
-        calc_head_fresh_q <= calc_head_fresh_q && !marking(calc_output_q);
+        calc_head_clean_q <= calc_head_clean_q && !marking(calc_output_q);
         if (calc_head_age_q <= AGE_LAST) begin
           calc_head_age_q <= calc_head_age_q + 1'b1;
         end
@@ -510,7 +604,7 @@ module rz_lc_report
   always_comb begin
     launch_report      = '0;
     launch_report.port = PORT_FIELD_W'(calc_output_q);
-    if (launch_arrival || launch_discard) begin
+    if (!launch_is_head) begin
       launch_report.kind  = launch_arrival ? REP_ARRIVAL : REP_DISCARD;
       launch_report.value = STAMP_W'(clamp_count(launch_count));
     end else begin
@@ -521,26 +615,18 @@ module rz_lc_report
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      report_valid_q       <= 1'b0;
-      report_q             <= '0;
-      report_output_q      <= '0;
-      report_count_q       <= '0;
-      resync_sent_q        <= 1'b0;
-      slot_start_q         <= 1'b0;
-      mark_valid_q         <= 1'b0;
-      mark_output_q        <= '0;
-      head_launch_q        <= 1'b0;
-      head_launch_output_q <= '0;
-      head_covered_q       <= 1'b0;
+      report_valid_q  <= 1'b0;
+      report_q        <= '0;
+      report_output_q <= '0;
+      report_count_q  <= '0;
+      resync_sent_q   <= 1'b0;
+      slot_start_q    <= 1'b0;
+      mark_valid_q    <= 1'b0;
+      mark_output_q   <= '0;
     end else begin
-      slot_start_q         <= slot_start_i;
-      mark_valid_q         <= depart.valid;
-      mark_output_q        <= depart.out_index;
-
-      // A head that rises in the cycle of a commit of its output covers it
-      head_launch_q        <= calc_launch && calc_head_clear;
-      head_launch_output_q <= calc_output_q;
-      head_covered_q       <= head_launch_q && departing(head_launch_output_q);
+      slot_start_q  <= slot_start_i;
+      mark_valid_q  <= depart.valid;
+      mark_output_q <= depart.out_index;
 
       if (!rep_resync_i) begin
         resync_sent_q <= 1'b0;
@@ -597,7 +683,7 @@ module rz_lc_report
 
         // Owed after a commit that left the output nonempty, dropped once
         // the output is empty, because the scheduler stamps a refill itself
-        if (qstat.head_event && qstat.head_output == output_t'(j) && !head_covered_q) begin
+        if (heading(output_t'(j))) begin
           head_owed_q[j] <= 1'b1;
         end else if (resync_accept) begin
           head_owed_q[j] <= qstat.count[j] != '0;
@@ -612,10 +698,13 @@ module rz_lc_report
     end
   end
 
-  // Tied off: the report unit reads no configuration and no departure detail
+  // Tied off: the report unit reads no configuration and no cell detail
   logic unused;
   assign unused = ^{
     cfg.enq_phase,
+    enq.source,
+    enq.addr,
+    enq.stamp,
     depart.discard,
     depart.class_index,
     depart.source,

@@ -229,6 +229,7 @@ module rz_lc_top
       .m_rep_tdata_o (m_rep_tdata_o),
       .rep_resync_i  (rep_resync_i),
       .cfg           (cfg_bus.unit),
+      .enq           (enq_bus.monitor),
       .grant         (grant_bus.report),
       .depart        (depart_bus.unit),
       .qstat         (qstat_bus.report),

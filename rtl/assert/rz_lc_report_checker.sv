@@ -7,6 +7,7 @@ module rz_lc_report_checker
 #(
     parameter  int N_OUTPUTS = 64,
     parameter  int CELLS     = 8192,
+    localparam int OUTPUT_W  = $clog2(N_OUTPUTS),
     localparam int CNT_W     = $clog2(CELLS) + 1
 ) (
     input logic                            clk_i,
@@ -18,51 +19,174 @@ module rz_lc_report_checker
     input logic                            slot_start_i,
     input logic                            resync_owed,
     input logic [N_OUTPUTS-1:0][CNT_W-1:0] unreported,
-    input logic [N_OUTPUTS-1:0][CNT_W-1:0] shadow_q
+    input logic [N_OUTPUTS-1:0][CNT_W-1:0] shadow_q,
+    input logic [N_OUTPUTS-1:0][CNT_W-1:0] queue_count,
+    input logic                            head_event,
+    input logic [ OUTPUT_W-1:0]            head_output
 );
 
   localparam int BOUND = 2 * N_OUTPUTS + 8;
-  localparam int AGE_W = $clog2(BOUND + 2);
+  localparam int HEAD_BOUND = 2 * N_OUTPUTS + 16;
+  localparam int SLOTS = BOUND + 1;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int AGE_W = $clog2(HEAD_BOUND + 2);
+  localparam int MARKS = 3;
 
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(unsigned'(BOUND));
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(unsigned'(HEAD_BOUND));
 
   // ---------------------------------------------------------------------------
   // Sampled history
   // ---------------------------------------------------------------------------
-  rz_lc_report_t                            report;
-  logic                                     slot_start_q;
-  logic                                     slot_start_qq;
-  logic                                     waiting_q;
-  logic                                     presented;
-  logic          [N_OUTPUTS-1:0]            late;
-  logic          [N_OUTPUTS-1:0][AGE_W-1:0] age_q;
-
-  logic                                     count_accepted;
+  rz_lc_report_t report;
+  logic          slot_start_q;
+  logic          slot_start_qq;
+  logic          waiting_q;
+  logic          presented;
+  logic          count_accepted;
+  logic          resync_accepted;
+  logic          in_bound;
 
   assign report = m_rep_tdata_o;
   assign count_accepted = m_rep_tvalid_o && m_rep_tready_i
                        && ((report.kind == REP_ARRIVAL) || (report.kind == REP_DISCARD));
+  assign resync_accepted = m_rep_tvalid_o && m_rep_tready_i && (report.kind == REP_RESYNC);
   assign presented = m_rep_tvalid_o && !waiting_q;
+  assign in_bound = m_rep_tready_i && !rep_resync_i;
 
   always_ff @(posedge clk_i) begin
     slot_start_q  <= rst_ni && slot_start_i;
     slot_start_qq <= rst_ni && slot_start_q;
     waiting_q     <= rst_ni && m_rep_tvalid_o && !m_rep_tready_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Count obligations
+  // ---------------------------------------------------------------------------
+  // Every cycle in which U(j) and SH(j) differ opens an obligation in the
+  // slot of its cycle. It is met once the accepted count reports of its kind
+  // add up to the difference, and it vanishes with the difference. A slot
+  // still open when its cycle comes round again is late.
+  logic [   SLOT_W-1:0] slot_q;
+  logic                 duty_open_q   [N_OUTPUTS][SLOTS];
+  logic                 duty_arrival_q[N_OUTPUTS][SLOTS];
+  int                   duty_left_q   [N_OUTPUTS][SLOTS];
+  logic [N_OUTPUTS-1:0] count_late;
+
+  always_comb begin
     for (int j = 0; j < N_OUTPUTS; j++) begin
-      // Under steady arrivals the difference never returns to zero, so a
-      // count report for the output also restarts its age
-      if (!rst_ni || !m_rep_tready_i || rep_resync_i || unreported[j] == shadow_q[j]
-          || (count_accepted && (32'(report.port) == j))) begin
-        age_q[j] <= '0;
-      end else if (age_q[j] <= AGE_LIMIT) begin
-        age_q[j] <= age_q[j] + 1'b1;
+      count_late[j] = duty_open_q[j][slot_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      for (int j = 0; j < N_OUTPUTS; j++) begin
+        for (int k = 0; k < SLOTS; k++) begin
+          duty_open_q[j][k] <= 1'b0;
+        end
+      end
+    end else begin
+      slot_q <= (int'(slot_q) == SLOTS - 1) ? '0 : slot_q + 1'b1;
+      for (int j = 0; j < N_OUTPUTS; j++) begin
+        logic arrival_owed;
+        logic discard_owed;
+        logic taken;
+        int   count;
+        arrival_owed = unreported[j] > shadow_q[j];
+        discard_owed = unreported[j] < shadow_q[j];
+        taken = count_accepted && (32'(report.port) == j);
+        count = int'(report.value[REP_COUNT_W-1:0]);
+        for (int k = 0; k < SLOTS; k++) begin
+          int left;
+          if (!in_bound) begin
+            duty_open_q[j][k] <= 1'b0;
+          end else if (k == int'(slot_q)) begin
+            left = arrival_owed ? int'(unreported[j]) - int'(shadow_q[j]) :
+                int'(shadow_q[j]) - int'(unreported[j]);
+            if (taken && ((report.kind == REP_ARRIVAL) == arrival_owed)) begin
+              left = left - count;
+            end
+            duty_open_q[j][k]    <= (arrival_owed || discard_owed) && (left > 0);
+            duty_arrival_q[j][k] <= arrival_owed;
+            duty_left_q[j][k]    <= left;
+          end else if (duty_open_q[j][k]) begin
+            left = duty_left_q[j][k];
+            if (taken && ((report.kind == REP_ARRIVAL) == duty_arrival_q[j][k])) begin
+              left = left - count;
+            end
+            duty_open_q[j][k] <= (duty_arrival_q[j][k] ? arrival_owed : discard_owed) && (left > 0);
+            duty_left_q[j][k] <= left;
+          end
+        end
       end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Head obligations
+  // ---------------------------------------------------------------------------
+  // A commit that leaves output j nonempty shows as head_event in P + 3 and
+  // owes a head report from P + 4. A head report that rises four cycles or
+  // more after head_event carries a state from P + 3 or later, by the value
+  // window of the head rule, so it sends that report. The unit never sends
+  // one with such a state earlier. After a resync report every nonempty
+  // output owes one, sent by any later head report. Only the oldest owed
+  // report is timed, with the marks of the last three cycles kept to find
+  // the next one.
+  logic [N_OUTPUTS-1:0]            owed_q;
+  logic [N_OUTPUTS-1:0][AGE_W-1:0] owed_age_q;
+  logic [N_OUTPUTS-1:0][MARKS-1:0] marks_q;
+  logic [    AGE_W-1:0]            run_q;
+  logic [N_OUTPUTS-1:0]            head_late;
+
   always_comb begin
     for (int j = 0; j < N_OUTPUTS; j++) begin
-      late[j] = age_q[j] > AGE_LIMIT;
+      head_late[j] = owed_q[j] && (owed_age_q[j] > AGE_LIMIT) && (run_q > AGE_LIMIT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_q     <= '0;
+      owed_age_q <= '0;
+      marks_q    <= '0;
+      run_q      <= '0;
+    end else begin
+      if (!in_bound) begin
+        run_q <= '0;
+      end else if (run_q <= AGE_LIMIT) begin
+        run_q <= run_q + 1'b1;
+      end
+      for (int j = 0; j < N_OUTPUTS; j++) begin
+        logic mark;
+        logic sent;
+        mark = head_event && (32'(head_output) == j);
+        sent = presented && (report.kind == REP_HEAD) && (32'(report.port) == j);
+        marks_q[j] <= {marks_q[j][MARKS-2:0], mark};
+        if (queue_count[j] == '0) begin
+          owed_q[j]  <= 1'b0;
+          marks_q[j] <= '0;
+        end else if (sent) begin
+          owed_q[j] <= |marks_q[j] || mark;
+          if (marks_q[j][2]) begin
+            owed_age_q[j] <= AGE_W'(3);
+          end else if (marks_q[j][1]) begin
+            owed_age_q[j] <= AGE_W'(2);
+          end else if (marks_q[j][0]) begin
+            owed_age_q[j] <= AGE_W'(1);
+          end else begin
+            owed_age_q[j] <= '0;
+          end
+        end else if (owed_q[j]) begin
+          if (owed_age_q[j] <= AGE_LIMIT) begin
+            owed_age_q[j] <= owed_age_q[j] + 1'b1;
+          end
+        end else if (mark || resync_accepted) begin
+          owed_q[j]     <= 1'b1;
+          owed_age_q[j] <= '0;
+        end
+      end
     end
   end
 
@@ -104,8 +228,9 @@ module rz_lc_report_checker
                    report.value == '0);
 
   a_only_resync_when_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   presented && $past(resync_owed) |-> report.kind == REP_RESYNC);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) presented && $past(
+      resync_owed
+  ) |-> report.kind == REP_RESYNC);
 
   a_no_discard_at_b2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -115,7 +240,10 @@ module rz_lc_report_checker
   // Report bound
   // ---------------------------------------------------------------------------
   a_count_reported_in_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) late == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_late == '0);
+
+  a_head_reported_in_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_late == '0);
 
   c_discard :
   cover property (@(posedge clk_i) disable iff (!rst_ni) presented && report.kind == REP_DISCARD);
@@ -146,5 +274,8 @@ bind rz_lc_report rz_lc_report_checker #(
     .slot_start_i  (slot_start_i),
     .resync_owed   (resync_owed),
     .unreported    (unreported),
-    .shadow_q      (shadow_q)
+    .shadow_q      (shadow_q),
+    .queue_count   (qstat.count),
+    .head_event    (qstat.head_event),
+    .head_output   (qstat.head_output)
 );

@@ -12,13 +12,16 @@ module tb_rz_lc_report
 );
 
   localparam int OUTPUT_W = $clog2(N_OUTPUTS);
+  localparam int CLASS_W = $clog2(N_CLASSES);
   localparam int CNT_W = $clog2(CELLS) + 1;
   localparam int BOUND = 2 * N_OUTPUTS + 8;
+  localparam int HEAD_BOUND = 2 * N_OUTPUTS + 16;
   localparam int STAMP_MASK = (1 << STAMP_W) - 1;
   localparam int TRAFFIC_CYCLES = 20000;
   localparam int DRAIN_CYCLES = 8 * N_OUTPUTS + 200;
   localparam int WATCHDOG = 60000;
   localparam int HEAD_WINDOW = 5;
+  localparam int FOCUS_PHASE = 300;
 
   // ---------------------------------------------------------------------------
   // Clock, buses and DUT
@@ -39,6 +42,12 @@ module tb_rz_lc_report
       .N_CLASSES(N_CLASSES),
       .CELLS    (CELLS)
   ) cfg_bus ();
+  rz_lc_enq_if #(
+      .N_OUTPUTS(N_OUTPUTS),
+      .N_CLASSES(N_CLASSES),
+      .N_SOURCES(N_SOURCES),
+      .CELLS    (CELLS)
+  ) enq_bus ();
   rz_lc_grant_if #(.N_OUTPUTS(N_OUTPUTS)) grant_bus ();
   rz_lc_depart_if #(
       .N_OUTPUTS(N_OUTPUTS),
@@ -72,6 +81,7 @@ module tb_rz_lc_report
       .m_rep_tdata_o (rep_tdata),
       .rep_resync_i  (rep_resync),
       .cfg           (cfg_bus.unit),
+      .enq           (enq_bus.monitor),
       .grant         (grant_bus.report),
       .depart        (depart_bus.unit),
       .qstat         (qstat_bus.report),
@@ -120,6 +130,15 @@ module tb_rz_lc_report
   assign qstat_bus.head_output = head_event_output;
   assign grant_bus.full        = grant_full;
 
+  logic                enq_valid = 1'b0;
+  logic [OUTPUT_W-1:0] enq_output = '0;
+  logic [ CLASS_W-1:0] enq_class = '0;
+  assign enq_bus.valid       = enq_valid;
+  assign enq_bus.queue_index = {enq_output, enq_class};
+  assign enq_bus.source      = '0;
+  assign enq_bus.addr        = '0;
+  assign enq_bus.stamp       = '0;
+
   logic                depart_valid = 1'b0;
   logic                depart_discard = 1'b0;
   logic [OUTPUT_W-1:0] depart_output = '0;
@@ -148,6 +167,7 @@ module tb_rz_lc_report
   int          stall_percent;
   int          pop_stall_len;
   logic        flush_at_serve;
+  logic        focus_flush;
   logic        resync_storms;
   int          resync_hold_cycles;
 
@@ -170,7 +190,6 @@ module tb_rz_lc_report
   int                 occupancy            [N_OUTPUTS];
   logic               sched_resync = 1'b1;
   int                 margin = 0;
-  logic               grant_next           [N_OUTPUTS];
   int                 serve_plan = -1;
   int                 cycle = 0;
   int                 slot_cycle = 0;
@@ -179,7 +198,6 @@ module tb_rz_lc_report
   int                 pop_stall = 0;
   int                 errors = 0;
   int                 last_depart          [N_OUTPUTS];
-  int                 mismatch_age         [N_OUTPUTS];
   logic               prev_valid = 1'b0;
   logic               prev_ready = 1'b0;
   logic [TDATA_W-1:0] prev_data = '0;
@@ -194,9 +212,36 @@ module tb_rz_lc_report
   int                 l2_serve_flushes = 0;
   int                 rises_at_b2 = 0;
   int                 head_window          [N_OUTPUTS] [HEAD_WINDOW];
-  logic               head_owed            [N_OUTPUTS];
   int                 install_output = -1;
   int                 install_class = -1;
+  int                 focus_out = 0;
+  logic               focus_filling = 1'b1;
+
+  // Bound obligations of section 7.5, one per cycle of a count difference and
+  // one per owed head report
+  typedef struct {
+    int   start;
+    logic arrival;
+    int   left;
+  } count_duty_t;
+
+  typedef struct {
+    int owed_from;
+    int sent_from;
+  } head_duty_t;
+
+  count_duty_t count_duties            [N_OUTPUTS] [$];
+  head_duty_t  head_duties             [N_OUTPUTS] [$];
+  int          last_head_owed          [N_OUTPUTS];
+  int          last_head_rise          [N_OUTPUTS];
+  logic        nonempty_at_start       [N_OUTPUTS];
+  int          shadow_at_start         [N_OUTPUTS];
+  int          unreported_at_start     [N_OUTPUTS];
+  int          run_start = 0;
+  int          worst_count_latency = 0;
+  int          worst_head_latency = 0;
+  int          count_duties_met = 0;
+  int          head_duties_met = 0;
 
   function automatic int unreported(input int out);
     int value;
@@ -233,6 +278,80 @@ module tb_rz_lc_report
     end
   endtask
 
+  // Every cycle in which U(j) and SH(j) differ is an obligation, met once the
+  // count reports of its kind accepted from that cycle on add up to the
+  // difference. SH(j) is the scheduler's count plus a serve whose grant
+  // reaches the manager in this cycle.
+  task automatic count_bound();
+    rz_lc_report_t report;
+    logic          accept;
+    report = rep_tdata;
+    accept = rep_tvalid && rep_tready;
+    for (int j = 0; j < N_OUTPUTS; j++) begin
+      int          shadow;
+      int          unrep;
+      int          taken;
+      logic        taken_arrival;
+      logic        arrival_owed;
+      logic        discard_owed;
+      count_duty_t kept          [$];
+      shadow_at_start[j] = -1;
+      if (!rep_tready || rep_resync || sched_resync) begin
+        count_duties[j].delete();
+        continue;
+      end
+      shadow = occupancy[j] + (grant_valid && int'(grant_port) == j ? 1 : 0);
+      unrep = unreported(j);
+      shadow_at_start[j] = shadow;
+      unreported_at_start[j] = unrep;
+      arrival_owed = unrep > shadow;
+      discard_owed = unrep < shadow;
+      taken = 0;
+      taken_arrival = 1'b0;
+      if (accept && int'(report.port) == j &&
+          (report.kind == REP_ARRIVAL || report.kind == REP_DISCARD)) begin
+        taken = int'(report.value[15:0]);
+        taken_arrival = report.kind == REP_ARRIVAL;
+      end
+      foreach (count_duties[j][k]) begin
+        count_duty_t duty;
+        duty = count_duties[j][k];
+        if (duty.arrival ? arrival_owed : discard_owed) begin
+          if (taken != 0 && taken_arrival == duty.arrival) duty.left -= taken;
+          if (duty.left > 0) begin
+            kept.push_back(duty);
+          end else begin
+            if (cycle - duty.start > worst_count_latency) worst_count_latency = cycle - duty.start;
+            count_duties_met++;
+          end
+        end
+      end
+      if (arrival_owed || discard_owed) begin
+        count_duty_t duty;
+        duty.start   = cycle;
+        duty.arrival = arrival_owed;
+        duty.left    = arrival_owed ? unrep - shadow : shadow - unrep;
+        if (taken != 0 && taken_arrival == arrival_owed) duty.left -= taken;
+        if (duty.left > 0) begin
+          kept.push_back(duty);
+        end else begin
+          count_duties_met++;
+        end
+      end
+      foreach (kept[k]) begin
+        if (cycle - kept[k].start == BOUND) begin
+          fail($sformatf(
+               "output %0d: difference of cycle %0d not reported in %0d cycles",
+               j,
+               kept[k].start,
+               BOUND
+               ));
+        end
+      end
+      count_duties[j] = kept;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // One cycle of both models, at the clock edge that ends it
   // ---------------------------------------------------------------------------
@@ -253,7 +372,16 @@ module tb_rz_lc_report
       // Oldest head stamp at the start of this cycle, -1 for an empty output
       for (int j = 0; j < N_OUTPUTS; j++) begin
         head_window[j][cycle%HEAD_WINDOW] = oldest_stamp(j);
+        nonempty_at_start[j] = queued[j] != 0;
+        // An owed head report is dropped once its output is empty
+        if (queued[j] == 0) head_duties[j].delete();
+        foreach (head_duties[j][k]) begin
+          if (head_duties[j][k].owed_from <= cycle) last_head_owed[j] = cycle;
+        end
       end
+
+      // Count obligations of this cycle, against the state at its start
+      count_bound();
 
       // Report channel rules
       if (prev_valid && !prev_ready && (!rep_tvalid || rep_tdata != prev_data)) begin
@@ -267,19 +395,30 @@ module tb_rz_lc_report
         fail("discard report presented two cycles after a slot start");
       end
 
-      // Head reports: one per owed mark, stamp from the last five cycle starts
+      // Head reports: stamp from the last five cycle starts, and only while owed
       if (fresh && report.kind == REP_HEAD && !sched_resync && int'(report.port) < N_OUTPUTS) begin
-        int   out;
-        logic in_window;
+        int out;
+        int state_cycle;
+        head_duty_t kept[$];
         out = int'(report.port);
-        in_window = 1'b0;
-        for (int k = 0; k < HEAD_WINDOW; k++) begin
-          if (head_window[out][k] == int'(report.value)) in_window = 1'b1;
+        state_cycle = -1;
+        kept.delete();
+        for (int k = HEAD_WINDOW - 1; k >= 0; k--) begin
+          if (cycle - k >= 0 && head_window[out][(cycle-k)%HEAD_WINDOW] == int'(report.value)) begin
+            state_cycle = cycle - k;
+          end
         end
-        if (!head_owed[out]) begin
+        // One more head is allowed after a head whose state may predate a commit
+        if (cycle - last_head_owed[out] >= HEAD_WINDOW &&
+            last_depart[out] < last_head_rise[out] - (HEAD_WINDOW - 1)) begin
           fail($sformatf("head report for output %0d that is not owed", out));
         end
-        if (!in_window) begin
+        last_head_rise[out] = cycle;
+        // The scheduler drops a head for an empty VOQ, so an arrival goes first
+        if (shadow_at_start[out] == 0 && unreported_at_start[out] > 0) begin
+          fail($sformatf("head report for output %0d ahead of its arrival", out));
+        end
+        if (state_cycle < 0) begin
           fail($sformatf(
                "head of output %0d is %0d, not a head stamp of the last %0d cycles",
                out,
@@ -287,7 +426,19 @@ module tb_rz_lc_report
                HEAD_WINDOW
                ));
         end
-        head_owed[out] = 1'b0;
+        // Owed reports whose commit the stamp's state already shows are sent
+        foreach (head_duties[out][k]) begin
+          if (state_cycle >= 0 && head_duties[out][k].sent_from <= state_cycle) begin
+            int latency;
+            latency = cycle - (head_duties[out][k].owed_from > run_start ?
+                head_duties[out][k].owed_from : run_start);
+            if (latency > worst_head_latency) worst_head_latency = latency;
+            head_duties_met++;
+          end else begin
+            kept.push_back(head_duties[out][k]);
+          end
+        end
+        head_duties[out] = kept;
       end
 
       // Stale-grant margin: serves while a discard waits
@@ -319,7 +470,8 @@ module tb_rz_lc_report
       end
 
       // Serve at B + 1, grant at B + 2
-      if (serve_cycle && serve_plan >= 0 && occupancy[serve_plan] > 0 && traffic_on) begin
+      if (serve_cycle && serve_plan >= 0 && occupancy[serve_plan] > 0 && traffic_on &&
+          !sched_resync) begin
         serve_out = serve_plan;
         occupancy[serve_out]--;
         if (rep_tvalid && !rep_tready && report.kind == REP_DISCARD &&
@@ -403,9 +555,15 @@ module tb_rz_lc_report
         void'(cells[depart_output][cls].pop_front());
         queued[depart_output]--;
         last_depart[depart_output] = cycle;
-        head_owed[depart_output] = 1'b1;
+        // Owed from P + 4, sent by a stamp of the state from P + 3
+        if (queued[depart_output] != 0) begin
+          head_duty_t duty;
+          duty.owed_from = cycle + 2;
+          duty.sent_from = cycle + 1;
+          head_duties[depart_output].push_back(duty);
+        end
         install_output = int'(depart_output);
-        install_class = cls;
+        install_class  = cls;
       end else begin
         install_output = -1;
         install_class  = -1;
@@ -426,47 +584,50 @@ module tb_rz_lc_report
           ) < flush_percent) begin
         commit_t entry;
         entry.cycle = cycle + 2;
-        entry.out   = rand_below(N_OUTPUTS);
+        entry.out   = focus_flush ? focus_out : rand_below(N_OUTPUTS);
         entry.flush = 1'b1;
-        commits.push_back(entry);
+        if (!focus_flush || !focus_filling) commits.push_back(entry);
       end
       if (grant_bus.push && !grant_full) fifo.push_back(int'(grant_bus.out_index));
 
-      // Enqueue in an enqueue-phase cycle
-      if (enq_phase && traffic_on && rand_below(100) < enq_percent) begin
-        int total;
-        int out;
-        int cls;
-        total = 0;
-        for (int j = 0; j < N_OUTPUTS; j++) total += queued[j];
-        out = flush_at_serve ? rand_below(2) : rand_below(N_OUTPUTS);
-        cls = rand_below(N_CLASSES);
-        if (total < CELLS) begin
-          cells[out][cls].push_back(int'(slot_count));
-          queued[out]++;
-        end
+      // Enqueue committed in this enqueue-phase cycle, chosen in the cycle before
+      if (enq_valid) begin
+        cells[enq_output][enq_class].push_back(int'(slot_count));
+        queued[enq_output]++;
       end
 
-      // Report bound against the scheduler's count
-      for (int j = 0; j < N_OUTPUTS; j++) begin
-        int expected;
-        expected = occupancy[j] + (grant_next[j] ? 1 : 0);
-        if (rep_tready && !sched_resync && !rep_resync && unreported(j) != expected) begin
-          mismatch_age[j]++;
-          if (mismatch_age[j] == BOUND + 2) begin
-            fail($sformatf("output %0d unreported for %0d cycles", j, BOUND + 2));
-          end
-        end else begin
-          mismatch_age[j] = 0;
-        end
-      end
-
+      // Head reports owed after the resync report, sent by any later one
       if (accept && sched_resync && report.kind == REP_RESYNC) begin
         sched_resync = 1'b0;
         resync_hold_left = resync_hold_cycles;
         if (resync_hold_cycles != 0) resync_holds++;
-        for (int j = 0; j < N_OUTPUTS; j++) head_owed[j] = head_owed[j] || queued[j] != 0;
+        for (int j = 0; j < N_OUTPUTS; j++) begin
+          if (nonempty_at_start[j]) begin
+            head_duty_t duty;
+            duty.owed_from = cycle + 1;
+            duty.sent_from = cycle - HEAD_WINDOW;
+            head_duties[j].push_back(duty);
+          end
+        end
       end
+
+      // Head bound, counted from the owed cycle or the start of the run of
+      // cycles with tready high and rep_resync low
+      for (int j = 0; j < N_OUTPUTS; j++) begin
+        foreach (head_duties[j][k]) begin
+          int start;
+          start = head_duties[j][k].owed_from > run_start ? head_duties[j][k].owed_from : run_start;
+          if (rep_tready && !rep_resync && cycle - start == HEAD_BOUND) begin
+            fail($sformatf(
+                 "head report of output %0d owed from cycle %0d not sent in %0d cycles",
+                 j,
+                 start,
+                 HEAD_BOUND
+                 ));
+          end
+        end
+      end
+      if (!rep_tready || rep_resync) run_start = cycle + 1;
       prev_valid = rep_tvalid;
       prev_ready = rep_tready;
       prev_data  = rep_tdata;
@@ -482,11 +643,9 @@ module tb_rz_lc_report
       pop_stall = pop_stall_len;
     end
 
-    for (int j = 0; j < N_OUTPUTS; j++) grant_next[j] = 1'b0;
     grant_valid <= serve_out >= 0;
     grant_port  <= OUTPUT_W'(serve_out >= 0 ? serve_out : 0);
-    if (serve_out >= 0) grant_next[serve_out] = 1'b1;
-    grant_full <= fifo.size() >= GRANT_FIFO_DEPTH;
+    grant_full  <= fifo.size() >= GRANT_FIFO_DEPTH;
 
     slot_cycle = rst_n ? (slot_cycle + 1) % slot_len : 0;
     slot_start <= rst_n && slot_cycle == 0;
@@ -504,6 +663,35 @@ module tb_rz_lc_report
           end
         end
       end
+    end
+
+    // Enqueue of the next cycle, an enqueue-phase cycle
+    enq_valid <= 1'b0;
+    if (rst_n && !enq_phase && traffic_on && rand_below(100) < enq_percent) begin
+      int total;
+      int out;
+      total = 0;
+      for (int j = 0; j < N_OUTPUTS; j++) total += queued[j];
+      if (flush_at_serve) begin
+        out = rand_below(2);
+      end else if (focus_flush && focus_filling) begin
+        out = focus_out;
+      end else if (focus_flush) begin
+        out = (focus_out + 1 + rand_below(N_OUTPUTS - 1)) % N_OUTPUTS;
+      end else begin
+        out = rand_below(N_OUTPUTS);
+      end
+      if (total < CELLS) begin
+        enq_valid  <= 1'b1;
+        enq_output <= OUTPUT_W'(out);
+        enq_class  <= CLASS_W'(rand_below(N_CLASSES));
+      end
+    end
+
+    // Focus phases: fill one output, then flush it at every free dequeue cycle
+    if (rst_n && focus_flush && cycle % FOCUS_PHASE == 0) begin
+      focus_filling = !focus_filling;
+      if (focus_filling) focus_out = rand_below(N_OUTPUTS);
     end
 
     depart_valid   <= 1'b0;
@@ -569,6 +757,7 @@ module tb_rz_lc_report
     stall_percent      = 20;
     pop_stall_len      = 0;
     flush_at_serve     = 1'b0;
+    focus_flush        = 1'b0;
     resync_storms      = 1'b0;
     resync_hold_cycles = 0;
     case (test_name)
@@ -597,6 +786,18 @@ module tb_rz_lc_report
       "backpressure": begin
         stall_percent = 70;
       end
+      "flood": begin
+        enq_percent   = 100;
+        flush_percent = 100;
+        serve_percent = 100;
+        stall_percent = 0;
+      end
+      "focus_flush": begin
+        enq_percent   = 100;
+        flush_percent = 100;
+        stall_percent = 0;
+        focus_flush   = 1'b1;
+      end
       default: begin
         $display("unknown test %s", test_name);
         $fatal(1);
@@ -605,13 +806,12 @@ module tb_rz_lc_report
     $display("test %s seed %s slot length %0d", test_name, seed_name, slot_len);
 
     for (int j = 0; j < N_OUTPUTS; j++) begin
-      queued[j]       = 0;
-      inflight[j]     = 0;
-      occupancy[j]    = 0;
-      last_depart[j]  = -100;
-      mismatch_age[j] = 0;
-      grant_next[j]   = 1'b0;
-      head_owed[j]    = 1'b0;
+      queued[j]         = 0;
+      inflight[j]       = 0;
+      occupancy[j]      = 0;
+      last_depart[j]    = -100;
+      last_head_owed[j] = -100;
+      last_head_rise[j] = -100;
       for (int k = 0; k < HEAD_WINDOW; k++) head_window[j][k] = -2;
       for (int c = 0; c < N_CLASSES; c++) begin
         head_stamp[j][c]    = '0;
@@ -635,6 +835,9 @@ module tb_rz_lc_report
       end
     end
     if (fifo.size() != 0) fail("grants left in the FIFO");
+    for (int j = 0; j < N_OUTPUTS; j++) begin
+      if (head_duties[j].size() != 0) fail($sformatf("output %0d: head report still owed", j));
+    end
     if (arrivals == 0 || discards == 0 || heads == 0 || resyncs == 0) begin
       fail($sformatf(
            "too little activity: %0d arrivals, %0d discards, %0d heads, %0d resyncs",
@@ -649,6 +852,10 @@ module tb_rz_lc_report
 
     $display("reports: %0d arrivals, %0d discards, %0d heads, %0d resyncs, %0d arrival checks",
              arrivals, discards, heads, resyncs, l1_checks);
+    $display("worst count report latency %0d cycles (bound %0d) over %0d obligations",
+             worst_count_latency, BOUND, count_duties_met);
+    $display("worst head report latency %0d cycles (bound %0d) over %0d owed reports",
+             worst_head_latency, HEAD_BOUND, head_duties_met);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
