@@ -284,11 +284,36 @@ def test_report_out_of_range_fails(cycle, old, new, text):
     assert any(m.cycle == cycle and text in m.text for m in model.mismatches), model.mismatches
 
 
-def test_head_report_from_p_plus_3():
-    # the dequeue commits in 23 and leaves stamps 9 and 12 queued
-    model = run_lines(change_report(case_lines("lc_reports.trace"), 27, "0x40000005",
-                                    24, "0x40000009"))
+def test_head_report_from_p_plus_4():
+    # the dequeue commits in 23 and leaves stamps 9 and 12 queued, so the
+    # owed bit is marked in 24 and the report can rise from 25
+    good = change_report(case_lines("lc_reports.trace"), 27, "0x40000005", 25, "0x40000009")
+    assert run_lines(good).passed()
+    early = change_report(case_lines("lc_reports.trace"), 27, "0x40000005", 24, "0x40000009")
+    assert [m.text for m in run_lines(early).mismatches] == \
+        ["head report for output 0 that is not owed"]
+
+
+def test_dequeue_that_empties_owes_no_head_report():
+    # the commit of 11 empties output 0 and the enqueue of 12 refills it, so
+    # no head report is owed for the cell of stamp 0
+    lines = insert(case_lines("lc_append.trace"), "RVALID 15 0x40000000")
+    model = run_lines(insert(lines, "REP 15 0x40000000"))
+    assert [(m.cycle, m.text) for m in model.mismatches] == \
+        [(15, "head report for output 0 that is not owed")]
+
+
+def test_head_report_owed_again_after_a_report():
+    # the commit of 39 owes a report from 41 although one rose in 39, and the
+    # commit of 45 leaves one cell, so a report is owed from 47
+    lines = case_lines("lc_registers.trace")
+    model = run_lines(lines)
     assert model.passed(), model.mismatches
+    assert model.figures["head reports"] == 6
+    lines = [line for line in lines if line not in ("RVALID 47 0x40000000", "REP 47 0x40000000")]
+    # HEAD_BOUND is 20 cycles at N_OUTPUTS 2
+    assert [(m.cycle, m.text) for m in run_lines(lines).mismatches] == \
+        [(67, "head report for output 0 owed from cycle 47 not sent by cycle 67")]
 
 
 @pytest.mark.parametrize("cycle,value,text", [
@@ -325,6 +350,148 @@ def test_report_bound_fails():
              ("RVALID 31 0x1", "REP 31 0x1", "END 33")] + ["END 50"]
     model = run_lines(lines)
     assert any("with no report" in m.text for m in model.mismatches)
+
+
+def arrival_lines(reports, end, rtready=()):
+    # eight cells to output 0 accepted in 4, 6 to 18, committed in 6, 8 to 20,
+    # so U(0) - SH(0) gains a cell at the start of 7, 9 to 21
+    lines = ["PARAM 2 2 2 16", "RST 0 0", "RTREADY 0 1", "RST 2 1", "APBW 3 0x008 0x1 0xf 0"]
+    lines += [f"ETREADY {t} {1 - t % 2}" for t in range(2, end + 1)]
+    for k in range(8):
+        lines += [f"ENQ {4 + 2 * k} 0 0 0", f"RSP {6 + 2 * k} 0 0 {k}"]
+    for cycle, count in reports:
+        lines += [f"RVALID {cycle} {count:#x}", f"REP {cycle} {count:#x}"]
+    lines += [f"RTREADY {cycle} {value}" for cycle, value in rtready]
+    return sort_body(lines + [f"END {end}"])
+
+
+def bound_texts(model):
+    return [(m.cycle, m.text) for m in model.mismatches]
+
+
+def test_report_bound_per_cycle_of_difference():
+    # 3 cells in 18 cover the cells standing since 7, 9 and 11, the cell
+    # committed in 18 joins from 19, and the cell standing since 13 is
+    # reported in 25 = 13 + REPORT_BOUND
+    model = run_lines(arrival_lines([(18, 3), (25, 5)], 30))
+    assert model.passed(), model.mismatches
+    assert model.figures["count latency max"] == 12
+
+
+def test_report_bound_one_cycle_late_fails():
+    # a report in 18 restarts nothing: the cell standing since 13 is late in 26
+    model = run_lines(arrival_lines([(18, 3), (26, 5)], 30))
+    assert bound_texts(model) == [(25, "output 0: U 8 and SH 3, the difference of "
+                                       "cycle 13 with no report by cycle 25")]
+
+
+def test_repeated_partial_reports_fail():
+    # one cell every 10 cycles while a cell joins every 2 cycles: each report
+    # comes within the bound of the one before, and the cell standing since 11
+    # is still unreported in 23
+    reports = [(11 + 10 * k, 1) for k in range(8)]
+    model = run_lines(arrival_lines(reports, 90))
+    assert bound_texts(model)[0] == (23, "output 0: U 8 and SH 2, the difference of "
+                                         "cycle 11 with no report by cycle 23")
+
+
+def test_report_bound_only_while_tready_high():
+    # m_rep_tready_i low in 12 to 15: the cells standing at the start of 16
+    # are timed from 16, so one report of all 8 in 28 is in time
+    model = run_lines(arrival_lines([(28, 8)], 32, [(12, 0), (16, 1)]))
+    assert model.passed(), model.mismatches
+    assert model.figures["count latency max"] == 12
+    model = run_lines(arrival_lines([(29, 8)], 32, [(12, 0), (16, 1)]))
+    assert bound_texts(model) == [(28, "output 0: U 8 and SH 0, the difference of "
+                                       "cycle 16 with no report by cycle 28")]
+
+
+def head_lines(grants, reports, end):
+    # four cells of stamps 5 to 8 to output 0, all reported in 13; a grant in
+    # E cycle G pops in G + 1, commits in G + 3 and gives its descriptor in G + 4
+    lines = ["PARAM 2 2 2 16", "RST 0 0", "RTREADY 0 1", "RST 2 1", "APBW 3 0x008 0x1 0xf 0"]
+    lines += [f"ETREADY {t} {1 - t % 2}" for t in range(2, end + 1)]
+    for k in range(4):
+        lines += [f"SLOT {3 + 2 * k} {5 + k}", f"ENQ {4 + 2 * k} 0 0 0", f"RSP {6 + 2 * k} 0 0 {k}"]
+    lines += ["RVALID 13 0x4", "REP 13 0x4"]
+    for k, cycle in enumerate(grants):
+        lines += [f"GRANT {cycle} 0", f"DEQ {cycle + 4} {k} 0 0 0 {5 + k} 0"]
+    for cycle, stamp in reports:
+        lines += [f"RVALID {cycle} {0x40000000 | stamp:#x}", f"REP {cycle} {0x40000000 | stamp:#x}"]
+    return sort_body(lines + [f"END {end}"])
+
+
+def test_head_report_from_the_dequeue_state():
+    # the commit of 19 leaves stamp 6 at the head: owed from 21, sent by a
+    # report built from 20 or later
+    model = run_lines(head_lines([16], [(21, 6)], 50))
+    assert model.passed(), model.mismatches
+    assert model.figures["head reports"] == 1
+    # a report a cycle early is not owed, and the owed one is late
+    assert bound_texts(run_lines(head_lines([16], [(20, 6)], 50))) == [
+        (20, "head report for output 0 that is not owed"),
+        (41, "head report for output 0 owed from cycle 21 not sent by cycle 41")]
+
+
+def test_head_report_of_an_earlier_state_leaves_it_owed():
+    # stamp 5 is the head at the start of 19: a report of it in 22 is in its
+    # window, and a later report must follow by 21 + HEAD_BOUND = 41
+    model = run_lines(head_lines([16], [(22, 5), (41, 6)], 50))
+    assert model.passed(), model.mismatches
+    assert model.figures["head latency max"] == 20
+    assert bound_texts(run_lines(head_lines([16], [(22, 5), (42, 6)], 50))) == [
+        (41, "head report for output 0 owed from cycle 21 not sent by cycle 41")]
+
+
+def test_head_report_repeated_within_four_cycles():
+    # output 0 owes at the start of 21, so a report may rise up to 25
+    assert run_lines(head_lines([16], [(21, 6), (25, 6)], 50)).passed()
+
+
+def test_one_further_head_report_after_a_commit():
+    # the commit of 19 falls after 21 - 4, so one further report may follow
+    # the one of 21 at any time, and no report after that
+    assert run_lines(head_lines([16], [(21, 6), (30, 6)], 50)).passed()
+    assert bound_texts(run_lines(head_lines([16], [(21, 6), (30, 6), (31, 6)], 50))) == [
+        (31, "head report for output 0 that is not owed")]
+
+
+def resync_head_lines(reports):
+    # output 1 gets a cell of stamp 8 committed in 20, the cycle in which the
+    # resync report is accepted, so it is empty at the start of the acceptance
+    lines = head_lines([], [], 30)[:-1]
+    lines += ["RESYNC 19 1", "RVALID 20 0x60000000", "REP 20 0x60000000", "RESYNC 21 0",
+              "ENQ 18 1 0 0", "RSP 20 0 0 4", "RVALID 21 0x4", "REP 21 0x4",
+              "RVALID 22 0x20001", "REP 22 0x20001"]
+    for cycle, data in reports:
+        lines += [f"RVALID {cycle} {data:#x}", f"REP {cycle} {data:#x}"]
+    return sort_body(lines + ["END 30"])
+
+
+def test_resync_heads_for_outputs_nonempty_at_acceptance():
+    model = run_lines(resync_head_lines([(23, 0x40000005)]))
+    assert model.passed(), model.mismatches
+    assert model.figures["head reports"] == 1
+    model = run_lines(resync_head_lines([(23, 0x40000005), (24, 0x40020008)]))
+    assert bound_texts(model) == [(24, "head report for output 1 that is not owed")]
+
+
+def test_owed_head_reports_dropped_at_an_empty_output():
+    # four grants: the commits of 19, 21 and 23 owe reports from 21, 23 and
+    # 25, and the commit of 25 empties the output, which drops them
+    model = run_lines(head_lines([16, 18, 20, 22], [], 60))
+    assert model.passed(), model.mismatches
+    assert model.q_out == [0, 0]
+
+
+def test_head_report_never_ahead_of_the_first_arrival():
+    # after the resync, SH(0) is 0 with four cells queued until the arrival
+    # is accepted, and the scheduler would drop a head report sent first
+    lines = change_report(resync_head_lines([(24, 0x40000005)]), 21, "0x4", 23, "0x4")
+    assert run_lines(lines).passed()
+    lines = change_report(resync_head_lines([(21, 0x40000005)]), 21, "0x4", 23, "0x4")
+    assert bound_texts(run_lines(lines)) == [
+        (21, "head report for output 0 rises while SH is 0 and U is 4")]
 
 
 def resync_lines():
