@@ -577,10 +577,19 @@ module rz_lc_report
       calc_excess_q    <= excess_next;
       calc_shadow_q    <= shadow_next;
       calc_head_owed_q <= calc_head_owed_q || heading(calc_output_q);
+      // A head after the count rises once the count is accepted, so it sees
+      // the shadow with the count applied
       if (calc_launch && launch_is_head) begin
         calc_head_done_q <= 1'b1;
       end else if (calc_launch) begin
         calc_count_done_q <= 1'b1;
+        if (launch_arrival) begin
+          calc_shadow_q <= shadow_next + launch_count;
+        end else if (shadow_next > launch_count) begin
+          calc_shadow_q <= shadow_next - launch_count;
+        end else begin
+          calc_shadow_q <= '0;
+        end
       end
       if (head_refresh) begin
         calc_head_q       <= load_head;
