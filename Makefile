@@ -9,6 +9,16 @@ JOBS      ?= 4
 
 export TMPDIR := /tmp
 
+# Verilator's C++ compile goes through ccache, with the cache in the build
+# folder. Paths below the repository are hashed relative to it, so a mutant
+# copy reuses the objects of every file its mutation leaves unchanged, and the
+# generated files include their precompiled header, which ccache accepts only
+# with these sloppiness settings.
+export OBJCACHE          := ccache
+export CCACHE_DIR        := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 RTL_F    := rtl/rz_files.f
 ASSERT_F := rtl/rz_assert.f
 RTL_SRC  := $(shell cat $(RTL_F) $(ASSERT_F))
@@ -39,28 +49,34 @@ all: lint elab test
 PART_DIR := $(BUILD)/parts
 
 # $(call part,name,command)
+# The verdict file holds the part's seconds and the processor seconds of its
+# processes. The shell's times builtin gives them, and it is redirected to a
+# file because in a pipe it would run in a subshell without those children.
 define part
 @mkdir -p $(PART_DIR); rm -f $(PART_DIR)/$(1).pass $(PART_DIR)/$(1).fail; \
 start=$$(date +%s); \
 if ( $(2) ) > $(PART_DIR)/$(1).log 2>&1; then verdict=pass; else verdict=fail; fi; \
 seconds=$$(( $$(date +%s) - start )); \
-echo $$seconds > $(PART_DIR)/$(1).$$verdict; \
-printf '%-32s %-4s %6s s\n' $(1) $$verdict $$seconds
+times > $(PART_DIR)/$(1).times; \
+processor=$$(awk 'END { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+  printf "%.0f", 60 * (u[1] + s[1]) + u[2] + s[2] }' $(PART_DIR)/$(1).times); \
+echo $$seconds $$processor > $(PART_DIR)/$(1).$$verdict; \
+printf '%-32s %-4s %6s s %6s s processor\n' $(1) $$verdict $$seconds $$processor
 endef
 
 # $(call verdicts,parts): table, logs of the failed parts, closing count
 define verdicts
 @passed=0; failed=0; \
-printf '%-32s %-7s %6s  %s\n' part verdict seconds "last line of the log"; \
+printf '%-32s %-7s %7s %9s  %s\n' part verdict seconds processor "last line of the log"; \
 for name in $(1); do \
   last=$$(tail -n 1 $(PART_DIR)/$$name.log 2>/dev/null | cut -c 1-100); \
   if [ -f $(PART_DIR)/$$name.pass ]; then \
-    verdict=pass; seconds=$$(cat $(PART_DIR)/$$name.pass); passed=$$((passed + 1)); \
+    verdict=pass; times=$$(cat $(PART_DIR)/$$name.pass); passed=$$((passed + 1)); \
   else \
-    verdict=FAILED; seconds=$$(cat $(PART_DIR)/$$name.fail 2>/dev/null || echo -); \
+    verdict=FAILED; times=$$(cat $(PART_DIR)/$$name.fail 2>/dev/null || echo - -); \
     failed=$$((failed + 1)); \
   fi; \
-  printf '%-32s %-7s %6s  %s\n' $$name $$verdict $$seconds "$$last"; \
+  printf '%-32s %-7s %7s %9s  %s\n' $$name $$verdict $$times "$$last"; \
 done; \
 for name in $(1); do \
   if [ ! -f $(PART_DIR)/$$name.pass ]; then \
@@ -125,8 +141,10 @@ CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(
 .PHONY: test-large test-header test-lc-header test-model test-runs test-half-max-traces test-half-max-random \
         test-polling coverage-merge coverage-lc formal-proofs mutant-report mutant-equivalence
 
-# The N = 64 build and its runs are the longest chain, so they start first
-ci: test-large $(TEST_BUILDS_SMALL) $(CI_PARTS)
+# Make starts the prerequisites in this order as job slots free. The N = 64
+# chain and the long single jobs come first, and the mutant rows before the
+# product builds, so that the last jobs to start are short test runs.
+ci: test-large mutant-equivalence formal-proofs $(MUTANT_RUNS) $(TEST_BUILDS_SMALL) $(CI_PARTS)
 	$(call verdicts,$(CI_PARTS))
 
 # -----------------------------------------------------------------------------
@@ -310,12 +328,19 @@ synth-units:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
-# Line-card manager: the large build synthesized and timed, the small build laid
-# out with its RAM macros
-.PHONY: synth-lc pnr-lc
+# Line-card manager: the large build synthesized and timed whole, unit by unit,
+# or as a top over unit timing models, and the small build laid out with its
+# RAM macros
+.PHONY: synth-lc synth-lc-units synth-lc-top pnr-lc
 
 synth-lc:
 	$(MAKE) -C syn synth-lc BUILD=$(abspath $(BUILD))/lcsyn
+
+synth-lc-units:
+	$(MAKE) -C syn synth-lc-units BUILD=$(abspath $(BUILD))/lcsyn
+
+synth-lc-top:
+	$(MAKE) -C syn synth-lc-top BUILD=$(abspath $(BUILD))/lcsyn
 
 pnr-lc:
 	$(MAKE) -C syn pnr-lc BUILD=$(abspath $(BUILD))/lcsyn
@@ -367,6 +392,51 @@ gate:
 	  echo "pass  $(GATE_TEST) $(GATE_SEED) and the reference model's trace check"; \
 	else \
 	  echo "FAIL  $(GATE_TEST) $(GATE_SEED), see $$run"; failed=1; \
+	fi; \
+	exit $$failed
+
+# The line-card manager's small-build netlist, synthesized by make pnr-lc,
+# runs the same two checks, with macro models of dv/gate in place of the RAMs
+# and dv/model/check_lc_trace.py as the trace check.
+GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/small_pnr/results/asap7/rz_lc_small/base/1_2_yosys.v
+GATE_LC_TEST    ?= deq_basic
+GATE_LC_SEED    ?= amber_fox
+GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc
+GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv
+
+.PHONY: gate-lc
+
+gate-lc:
+	@test -n "$(FLOW_HOME)" || { echo "gate-lc: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -f "$(GATE_LC_NETLIST)" || { echo "gate-lc: FAIL, no netlist at $(GATE_LC_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_LC_DIR)/reset $(GATE_LC_DIR)/top/run
+	iverilog -g2012 -s tb_rz_lc_gate_reset -o $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp \
+	  -c dv/gate/cells.f $(GATE_LC_MODELS) $(GATE_LC_NETLIST) dv/gate/tb_rz_lc_gate_reset.sv
+	$(VERILATOR) $(VL_GATE_FLAGS) rtl/rz_lc_pkg.sv -f dv/lc_tb/files.f -f dv/gate/cells.f \
+	  $(GATE_LC_MODELS) $(GATE_LC_NETLIST) --top-module tb_rz_lc_top --Mdir $(GATE_LC_DIR)/top \
+	  -o tb_rz_lc_top > $(GATE_LC_DIR)/top/build.log 2>&1 \
+	  || { echo "gate-lc: FAIL, see $(GATE_LC_DIR)/top/build.log"; exit 1; }
+	@failed=0; \
+	for cycles in $(GATE_RESETS); do \
+	  for data in zero unknown; do \
+	    log=$(GATE_LC_DIR)/reset/reset_$${cycles}_$${data}.log; \
+	    flag=; if [ $$data = unknown ]; then flag=+UNKNOWN_DATA; fi; \
+	    if vvp -n $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp +RESET_CYCLES=$$cycles $$flag \
+	         > $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
+	      echo "pass  reset of $$cycles cycle(s), $$data idle data"; \
+	    else \
+	      echo "FAIL  reset of $$cycles cycle(s), $$data idle data, see $$log"; failed=1; \
+	    fi; \
+	  done; \
+	done; \
+	run=$(GATE_LC_DIR)/top/run; \
+	if (cd $$run && $(GATE_LC_DIR)/top/tb_rz_lc_top +TEST=$(GATE_LC_TEST) +SEED=$(GATE_LC_SEED) \
+	      > sim.log 2>&1) \
+	     && grep -q "TEST PASSED" $$run/sim.log \
+	     && $(PYTHON) dv/model/check_lc_trace.py $$run/trace.log > $$run/model_check.log 2>&1; then \
+	  echo "pass  $(GATE_LC_TEST) $(GATE_LC_SEED) and the reference model's trace check"; \
+	else \
+	  echo "FAIL  $(GATE_LC_TEST) $(GATE_LC_SEED), see $$run"; failed=1; \
 	fi; \
 	exit $$failed
 
