@@ -1,9 +1,15 @@
 # =============================================================================
 # lc_top.sby : line-card manager cells, counts, pause and reports
 # =============================================================================
-# pause is a full proof by k-induction, whose depth is the induction length in
-# cycles. cells, counts and report are bounded checks from reset, whose depth
+# cells, counts and pause are full proofs by k-induction, whose depth is the
+# induction length in cycles. report is a bounded check from reset, whose depth
 # is the trace length in cycles.
+#
+# The proofs cut the configuration, the flush command and the grant push to
+# free values, and cells also the region tests of the admission decision,
+# counts the reservation test. Every cut signal can then take any value in
+# every cycle, which includes every value that the design drives, so a
+# property proved with the cuts holds for the design.
 
 [tasks]
 cells
@@ -12,19 +18,19 @@ pause
 report
 
 [options]
-cells: mode bmc
-counts: mode bmc
+cells: mode prove
+counts: mode prove
 pause: mode prove
 report: mode bmc
 timeout 480
-cells: depth 20
-counts: depth 20
+cells: depth 1
+counts: depth 1
 pause: depth 2
 report: depth 20
 
 [engines]
-cells: abc bmc3
-counts: abc bmc3
+cells: smtbmc bitwuzla
+counts: smtbmc bitwuzla
 pause: smtbmc yices
 report: smtbmc yices
 
@@ -34,6 +40,17 @@ counts: read_slang -D FORMAL -D CHECK_COUNTS -f rtl/rz_lc_formal.f rz_lc_top_for
 pause: read_slang -D FORMAL -D CHECK_PAUSE -f rtl/rz_lc_formal.f rz_lc_top_formal.sv --top rz_lc_top_formal
 report: read_slang -D FORMAL -D CHECK_REPORT -f rtl/rz_lc_formal.f rz_lc_top_formal.sv --top rz_lc_top_formal
 prep
+cells: cutpoint w:u_dut.grant_bus.push w:u_dut.cfg_bus.settle w:u_dut.cfg_bus.enable w:u_dut.cfg_bus.class_ctrl
+cells: cutpoint w:u_dut.cfg_bus.min_cells w:u_dut.cfg_bus.headroom w:u_dut.cfg_bus.shared_size w:u_dut.cfg_bus.xon_delta
+cells: cutpoint w:u_dut.flush_bus.start w:u_dut.flush_bus.out_index w:u_dut.flush_bus.class_index w:u_dut.flush_bus.all
+cells: cutpoint w:u_dut.u_admit.min_open w:u_dut.u_admit.shared_open w:u_dut.u_admit.headroom_open
+cells: memory_map
+counts: cutpoint w:u_dut.grant_bus.push w:u_dut.cfg_bus.settle w:u_dut.cfg_bus.enable w:u_dut.cfg_bus.class_ctrl
+counts: cutpoint w:u_dut.cfg_bus.min_cells w:u_dut.cfg_bus.headroom w:u_dut.cfg_bus.shared_size w:u_dut.cfg_bus.xon_delta
+counts: cutpoint w:u_dut.flush_bus.start w:u_dut.flush_bus.out_index w:u_dut.flush_bus.class_index w:u_dut.flush_bus.all
+counts: cutpoint w:u_dut.u_admit.reserve_clear
+counts: memory_map
+opt_clean
 
 [files]
 rtl ../../rtl

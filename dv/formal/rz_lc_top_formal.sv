@@ -207,9 +207,11 @@ module rz_lc_top_formal
 
 `ifdef CHECK_CELLS
   `define LC_CELL_MODEL
+  `define LC_FREE_MODEL
 `endif
 `ifdef CHECK_COUNTS
   `define LC_CELL_MODEL
+  `define LC_FREE_MODEL
 `endif
 
 `ifdef LC_CELL_MODEL
@@ -262,8 +264,20 @@ module rz_lc_top_formal
     end
   end
 
+  // One state per address and FIFO order
+  always_comb begin
+    if (active) begin
+      if (depart_valid) begin
+        a_depart_queued : assert (state_q[depart_addr] == CELL_QUEUED);
+        a_depart_queue : assert (queue_q[depart_addr] == depart_queue);
+        a_fifo_order : assert (rank_q[depart_addr] == '0);
+        a_depart_source : assert (source_q[depart_addr] == depart_source);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // Design state read by the helpers
+  // Queue table, link RAM and dequeue pipeline
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [ADDR_W-1:0]   next;
@@ -271,18 +285,18 @@ module rz_lc_top_formal
     logic [SOURCE_W-1:0] source;
   } link_t;
 
-  logic [N_QUEUES-1:0][ADDR_W-1:0] head;
-  logic [N_QUEUES-1:0][ADDR_W-1:0] tail;
-  logic [N_QUEUES-1:0][SOURCE_W-1:0] head_source;
-  logic [N_QUEUES-1:0][CNT_W-1:0] length;
-  logic [N_QUEUES-1:0] nonempty;
-  logic install;
-  logic [QUEUE_W-1:0] install_queue;
-  link_t link_read;
-  link_t [CELLS-1:0] link_entry;
-  logic [N_CLASSES-1:0][CNT_W-1:0] flush_left;
-  logic [OUTPUT_W-1:0] flush_output;
-  logic [N_CLASSES-1:0] flush_over;
+  logic  [ N_QUEUES-1:0][  ADDR_W-1:0] head;
+  logic  [ N_QUEUES-1:0][  ADDR_W-1:0] tail;
+  logic  [ N_QUEUES-1:0][SOURCE_W-1:0] head_source;
+  logic  [ N_QUEUES-1:0][   CNT_W-1:0] length;
+  logic  [ N_QUEUES-1:0]               nonempty;
+  logic                                install;
+  logic  [  QUEUE_W-1:0]               install_queue;
+  link_t                               link_read;
+  link_t [    CELLS-1:0]               link_entry;
+  logic  [N_CLASSES-1:0][   CNT_W-1:0] flush_left;
+  logic  [ OUTPUT_W-1:0]               flush_output;
+  logic  [N_CLASSES-1:0]               flush_over;
 
   assign head          = u_dut.u_queue.head_q;
   assign tail          = u_dut.u_queue.tail_q;
@@ -295,17 +309,128 @@ module rz_lc_top_formal
   assign flush_left    = u_dut.u_dequeue.flush_left_q;
   assign flush_output  = u_dut.u_dequeue.flush_output_q;
 
+  for (genvar a = 0; a < CELLS; a++) begin : g_link_entry
+    assign link_entry[a] = link_t'(u_dut.u_queue.u_link_ram.memory[a]);
+  end
+
   // A remaining flush count never exceeds its queue length
   for (genvar c = 0; c < N_CLASSES; c++) begin : g_flush_over
     assign flush_over[c] = flush_left[c] > length[{flush_output, CLASS_W'(unsigned'(c))}];
   end
 
-  for (genvar a = 0; a < CELLS; a++) begin : g_link_entry
-    assign link_entry[a] = link_t'(u_dut.u_queue.u_link_ram.memory[a]);
+  // Stages in their phases
+  always_comb begin
+    if (active) begin
+      h_enqueue_phase : assert (!enq_valid || enq_phase);
+      h_depart_phase : assert (!depart_valid || !enq_phase);
+      h_install_phase : assert (!install || enq_phase);
+      h_request_phase : assert (!u_dut.u_admit.request_valid_q || !enq_phase);
+      h_commit_phase : assert (!u_dut.u_admit.commit_valid_q || enq_phase);
+      h_select_phase :
+      assert (!(u_dut.u_dequeue.select_grant_q || u_dut.u_dequeue.select_step_q) || enq_phase);
+      h_dequeue_commit_phase :
+      assert (!(u_dut.u_dequeue.commit_grant_q || u_dut.u_dequeue.commit_step_q) || !enq_phase);
+      h_flush_left : assert (flush_over == '0);
+      if (depart_valid) begin
+        h_depart_nonempty : assert (nonempty[depart_queue]);
+      end
+    end
   end
 
-  // Free structure: unused addresses above the bump counter, prefetch
-  // registers, a RAM read in flight, RAM entries and a RAM write in flight
+  // Head, tail and the head installed from the link read
+  for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue_helper
+    localparam logic [QUEUE_W-1:0] QUEUE = QUEUE_W'(unsigned'(q));
+
+    logic              installing;
+    logic [ADDR_W-1:0] head_cell;
+    logic [ADDR_W-1:0] tail_cell;
+    logic [ADDR_W-1:0] next_cell;
+
+    assign installing = install && (install_queue == QUEUE);
+    assign head_cell  = head[q];
+    assign tail_cell  = tail[q];
+    assign next_cell  = link_read.next;
+
+    always_comb begin
+      if (active) begin
+        h_length : assert (length[q] == model_length[q]);
+        h_nonempty : assert (nonempty[q] == (length[q] != '0));
+        if (installing) begin
+          h_install_nonempty : assert (nonempty[q]);
+          h_install_cell :
+          assert (queued[next_cell] && (queue_q[next_cell] == QUEUE) && (rank_q[next_cell] == '0));
+          h_install_source : assert (link_read.source == source_q[next_cell]);
+        end
+        if (nonempty[q] && !installing) begin
+          h_head_cell :
+          assert (queued[head_cell] && (queue_q[head_cell] == QUEUE) && (rank_q[head_cell] == '0));
+          h_head_source : assert (head_source[q] == source_q[head_cell]);
+        end
+        if (nonempty[q]) begin
+          h_tail_cell :
+          assert (queued[tail_cell] && (queue_q[tail_cell] == QUEUE) &&
+                  (CNT_W'(rank_q[tail_cell]) == length[q] - 1'b1));
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_output_helper
+    logic [CNT_W-1:0] output_cells;
+
+    always_comb begin
+      output_cells = '0;
+      for (int c = 0; c < N_CLASSES; c++) begin
+        output_cells = output_cells + length[j*N_CLASSES+c];
+      end
+      if (active) begin
+        h_output_count : assert (u_dut.u_queue.count_q[j] == output_cells);
+      end
+    end
+  end
+
+  // Ranks of a queue are distinct and below its length, and every cell but
+  // the tail links to the cell of the next rank
+  for (genvar a = 0; a < CELLS; a++) begin : g_cell_helper
+    logic [QUEUE_W-1:0] queue;
+    logic [ ADDR_W-1:0] next_cell;
+    logic               has_next;
+
+    assign queue     = queue_q[a];
+    assign next_cell = link_entry[a].next;
+    assign has_next  = CNT_W'(rank_q[a]) + 1'b1 < length[queue];
+
+    always_comb begin
+      if (active) begin
+        h_state_known : assert (state_q[a] != 2'd3);
+        if (queued[a]) begin
+          h_rank_in_queue : assert (CNT_W'(rank_q[a]) < length[queue]);
+        end
+        if (queued[a] && has_next) begin
+          h_link_next :
+          assert (queued[next_cell] && (queue_q[next_cell] == queue) &&
+                  (rank_q[next_cell] == rank_q[a] + 1'b1));
+          h_link_source : assert (link_entry[a].source == source_q[next_cell]);
+        end
+      end
+    end
+
+    for (genvar b = a + 1; b < CELLS; b++) begin : g_pair
+      always_comb begin
+        if (active && queued[a] && queued[b] && (queue_q[a] == queue_q[b])) begin
+          h_rank_distinct : assert (rank_q[a] != rank_q[b]);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef LC_FREE_MODEL
+  // ---------------------------------------------------------------------------
+  // Free structure
+  // ---------------------------------------------------------------------------
+  // Unused addresses at and above the bump counter, prefetch registers, a RAM
+  // read in flight, RAM entries and a RAM write in flight
   localparam int PREFETCH_DEPTH = 2;
 
   logic [CNT_W-1:0] bump;
@@ -322,6 +447,9 @@ module rz_lc_top_formal
   logic [CELLS-1:0][ADDR_W-1:0] free_entry;
   logic [CNT_W-1:0] ram_stored;
   logic [CELLS-1:0][CNT_W-1:0] free_hits;
+  logic [CNT_W-1:0] free_cells;
+  logic [CNT_W-1:0] queued_cells;
+  logic [CNT_W-1:0] queue_total;
 
   assign bump              = u_dut.u_buffer.bump;
   assign bump_done         = u_dut.u_buffer.bump_done;
@@ -366,15 +494,22 @@ module rz_lc_top_formal
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Induction helpers
-  // ---------------------------------------------------------------------------
-  // Every helper is an invariant of the design and is proved with the
-  // properties.
+  // Cells of the model in each state, and the queue lengths of the design
+  always_comb begin
+    free_cells   = '0;
+    queued_cells = '0;
+    queue_total  = '0;
+    for (int a = 0; a < CELLS; a++) begin
+      free_cells   = free_cells + CNT_W'(state_q[a] == CELL_FREE);
+      queued_cells = queued_cells + CNT_W'(queued[a]);
+    end
+    for (int q = 0; q < N_QUEUES; q++) begin
+      queue_total = queue_total + length[q];
+    end
+  end
+
   always_comb begin
     if (active) begin
-      h_enqueue_phase : assert (!enq_valid || enq_phase);
-      h_depart_phase : assert (!depart_valid || !enq_phase);
       h_join_phase : assert (!join_valid || !enq_phase);
       h_read_phase : assert (!read_pending || enq_phase);
       h_write_phase : assert (!join_pending || enq_phase);
@@ -383,38 +518,21 @@ module rz_lc_top_formal
       h_prefetch_backed : assert (((ram_count == '0) && !read_pending) || (prefetch_count != '0));
       h_prefetch_full :
       assert (!enq_phase || (ram_count == '0) || read_pending ||
-                                (prefetch_count == 2'(PREFETCH_DEPTH)));
+              (prefetch_count == 2'(PREFETCH_DEPTH)));
       h_ram_pointers :
       assert (ram_write_ptr + ADDR_W'(join_pending) == ram_read_ptr + ADDR_W'(ram_count));
       h_ram_count : assert (ram_count <= CNT_W'(CELLS));
       h_bump : assert (bump <= CNT_W'(CELLS));
       h_free_count :
       assert ({1'b0, free_count} == (CNT_W + 1)'(CELLS) - (CNT_W + 1)'(bump) +
-                             (CNT_W + 1)'(prefetch_count) + (CNT_W + 1)'(read_pending) +
-                             (CNT_W + 1)'(ram_count));
-      h_install_phase : assert (!install || enq_phase);
+              (CNT_W + 1)'(prefetch_count) + (CNT_W + 1)'(read_pending) +
+              (CNT_W + 1)'(ram_count));
+      h_free_cells : assert (free_count == free_cells);
+      h_queued_cells : assert (queue_total == queued_cells);
       h_take_backed : assert (!enq_valid || (free_count != '0));
-      h_request_phase : assert (!u_dut.u_admit.request_valid_q || !enq_phase);
-      h_commit_phase : assert (!u_dut.u_admit.commit_valid_q || enq_phase);
-      h_select_phase :
-      assert (!(u_dut.u_dequeue.select_grant_q || u_dut.u_dequeue.select_step_q) || enq_phase);
-      h_dequeue_commit_phase :
-      assert (!(u_dut.u_dequeue.commit_grant_q || u_dut.u_dequeue.commit_step_q) || !enq_phase);
-      h_flush_left : assert (flush_over == '0);
-      if (depart_valid) begin
-        h_depart_nonempty : assert (nonempty[depart_queue]);
-      end
 
-      // One state per address and FIFO order, proved by every task that
-      // keeps the cell model
       if (enq_valid) begin
         a_allocate_free : assert (state_q[enq_addr] == CELL_FREE);
-      end
-      if (depart_valid) begin
-        a_depart_queued : assert (state_q[depart_addr] == CELL_QUEUED);
-        a_depart_queue : assert (queue_q[depart_addr] == depart_queue);
-        a_fifo_order : assert (rank_q[depart_addr] == '0);
-        a_depart_source : assert (source_q[depart_addr] == depart_source);
       end
       if (join_valid) begin
         a_join_held : assert (state_q[join_addr] == CELL_HELD);
@@ -422,74 +540,11 @@ module rz_lc_top_formal
     end
   end
 
-  for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue_helper
-    always_comb begin
-      if (active) begin
-        h_length : assert (length[q] == model_length[q]);
-        h_nonempty : assert (nonempty[q] == (length[q] != '0));
-      end
-    end
-  end
-
-  for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_output_helper
-    logic [CNT_W-1:0] output_cells;
-
-    always_comb begin
-      output_cells = '0;
-      for (int c = 0; c < N_CLASSES; c++) begin
-        output_cells = output_cells + length[j*N_CLASSES+c];
-      end
-      if (active) begin
-        h_output_count : assert (u_dut.u_queue.count_q[j] == output_cells);
-      end
-    end
-  end
-
-  for (genvar a = 0; a < CELLS; a++) begin : g_cell_helper
-    logic [QUEUE_W-1:0] queue;
-    logic               installing;
-
-    assign queue      = queue_q[a];
-    assign installing = install && (install_queue == queue);
-
+  for (genvar a = 0; a < CELLS; a++) begin : g_free_helper
     always_comb begin
       if (active) begin
         h_owned : assert (owned[a] == (state_q[a] == CELL_HELD));
         h_free_once : assert (free_hits[a] == CNT_W'(state_q[a] == CELL_FREE));
-        h_state_known : assert (state_q[a] != 2'd3);
-        if (queued[a]) begin
-          h_rank_in_queue : assert (CNT_W'(rank_q[a]) < length[queue]);
-          if (!installing || (rank_q[a] != '0)) begin
-            h_head_rank : assert ((head[queue] == ADDR_W'(a)) == (rank_q[a] == '0));
-          end
-          if ((rank_q[a] == '0) && installing) begin
-            h_install_next : assert (link_read.next == ADDR_W'(a));
-            h_install_source : assert (link_read.source == source_q[a]);
-          end
-          if ((rank_q[a] == '0) && !installing) begin
-            h_head_source : assert (head_source[queue] == source_q[a]);
-          end
-          h_tail_rank :
-          assert ((tail[queue] == ADDR_W'(a)) == (CNT_W'(rank_q[a]) == length[queue] - 1'b1));
-        end
-      end
-    end
-
-    for (genvar b = 0; b < CELLS; b++) begin : g_pair
-      if (a != b) begin : g_other
-        logic same_queue;
-
-        assign same_queue = queued[a] && queued[b] && (queue_q[a] == queue_q[b]);
-
-        always_comb begin
-          if (active && same_queue) begin
-            h_rank_distinct : assert (rank_q[a] != rank_q[b]);
-            if (CNT_W'(rank_q[b]) == CNT_W'(rank_q[a]) + 1'b1) begin
-              h_link_next : assert (link_entry[a].next == ADDR_W'(b));
-              h_link_source : assert (link_entry[a].source == source_q[b]);
-            end
-          end
-        end
       end
     end
   end
@@ -497,7 +552,7 @@ module rz_lc_top_formal
 
 `ifdef CHECK_CELLS
   // ---------------------------------------------------------------------------
-  // Address conservation and FIFO order
+  // Address conservation, responses and descriptors
   // ---------------------------------------------------------------------------
   localparam int SUM_W = CNT_W + 2;
 
@@ -583,17 +638,11 @@ module rz_lc_top_formal
   logic [N_CLASSES-1:0][CNT_W-1:0] min_cells_q;
   logic [N_CLASSES-1:0][CNT_W-1:0] headroom_q;
   logic [    CNT_W-1:0]            shared_size_q;
-  logic [N_CLASSES-1:0][CNT_W-1:0] min_cells_qq;
-  logic [N_CLASSES-1:0][CNT_W-1:0] headroom_qq;
-  logic [    CNT_W-1:0]            shared_size_qq;
 
   always_ff @(posedge clk_i) begin
-    min_cells_q    <= min_cells;
-    headroom_q     <= headroom;
-    shared_size_q  <= shared_size;
-    min_cells_qq   <= min_cells_q;
-    headroom_qq    <= headroom_q;
-    shared_size_qq <= shared_size_q;
+    min_cells_q   <= min_cells;
+    headroom_q    <= headroom;
+    shared_size_q <= shared_size;
     for (int pg = 0; pg < N_PGS; pg++) begin
       min_kept_q[pg] <= active && (min_cells_q[pg%N_CLASSES] == min_cells[pg%N_CLASSES]) &&
           (minc[pg] <= min_cells[pg%N_CLASSES]);
@@ -624,6 +673,44 @@ module rz_lc_top_formal
       a_shared_used : assert ((CNT_W + 2)'(shared_used) == shared_sum);
       if (shared_kept_q) begin
         a_shared_limit : assert (shared_used <= shared_size_q);
+      end
+    end
+  end
+
+  // Admission pipeline: the request carries the counts of its group at the
+  // decision, and an admitted cell fits its region at the commit
+  logic [    PG_W-1:0] request_pg;
+  logic [ CLASS_W-1:0] request_class;
+  logic [    PG_W-1:0] commit_pg;
+  logic [ CLASS_W-1:0] commit_class;
+  rz_lc_region_e       commit_region;
+
+  assign request_pg    = u_dut.u_admit.request_pg_q;
+  assign request_class = u_dut.u_admit.request_class_q;
+  assign commit_pg     = u_dut.u_admit.commit_pg_q;
+  assign commit_class  = u_dut.u_admit.commit_class_q;
+  assign commit_region = u_dut.u_admit.commit_region_q;
+
+  always_comb begin
+    if (active && u_dut.u_admit.request_valid_q) begin
+      h_request_pg : assert (request_pg == {u_dut.u_admit.request_source_q, request_class});
+      h_request_queue : assert (u_dut.u_admit.request_queue_q[CLASS_W-1:0] == request_class);
+      h_request_minc : assert (u_dut.u_admit.request_minc_q == {1'b0, minc[request_pg]});
+      h_request_shc : assert (u_dut.u_admit.request_shc_q == {1'b0, shc[request_pg]});
+      h_request_hrc : assert (u_dut.u_admit.request_hrc_q == {1'b0, hrc[request_pg]});
+    end
+    if (active && u_dut.u_admit.commit_valid_q) begin
+      h_commit_pg : assert (commit_pg == {enq_source, commit_class});
+      h_commit_queue : assert (enq_queue[CLASS_W-1:0] == commit_class);
+      h_commit_region : assert (commit_region != 2'd3);
+    end
+    if (active && enq_valid) begin
+      if (commit_region == REGION_MIN) begin
+        h_commit_min : assert (minc[commit_pg] < min_cells_q[commit_class]);
+      end else if (commit_region == REGION_SHARED) begin
+        h_commit_shared : assert (shared_used < shared_size_q);
+      end else if (commit_region == REGION_HEADROOM) begin
+        h_commit_headroom : assert (hrc[commit_pg] < headroom_q[commit_class]);
       end
     end
   end
