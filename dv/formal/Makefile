@@ -43,15 +43,16 @@ RUNS := greedy_maximal.main \
 # Line-card manager runs, also part of RUNS
 LC_RUNS := lc_top.cells \
            lc_top.counts \
-           lc_top.pause \
-           lc_top.report
+           lc_top.turnover \
+           lc_top.report \
+           lc_top.pause
 
 RUNS += $(LC_RUNS)
 
 # Runs that fail on a known issue of the design. They are run and reported,
 # and only a run that cannot finish fails the target.
 KNOWN :=
-LC_KNOWN :=
+LC_KNOWN := lc_top.report_turnover
 
 KNOWN += $(LC_KNOWN)
 

@@ -540,6 +540,28 @@ module rz_lc_top_formal
     end
   end
 
+  // Release FIFO and the ownership check read one cycle ahead
+  localparam int RELEASE_W = $clog2(RELEASE_FIFO_DEPTH);
+
+  logic [RELEASE_W:0] release_count;
+  logic               release_pop;
+
+  assign release_count = u_dut.u_buffer.release_count;
+  assign release_pop   = u_dut.u_buffer.release_pop;
+
+  always_comb begin
+    if (active) begin
+      h_release_count : assert (release_count <= (RELEASE_W + 1)'(RELEASE_FIFO_DEPTH));
+      h_release_pointers :
+      assert (u_dut.u_buffer.release_write_ptr ==
+              u_dut.u_buffer.release_read_ptr + release_count[RELEASE_W-1:0]);
+      h_set_phase : assert (!u_dut.u_buffer.set_valid_q || enq_phase);
+      if (release_pop) begin
+        h_check_owned : assert (u_dut.u_buffer.owned_head == owned[join_addr]);
+      end
+    end
+  end
+
   for (genvar a = 0; a < CELLS; a++) begin : g_free_helper
     always_comb begin
       if (active) begin
@@ -679,11 +701,11 @@ module rz_lc_top_formal
 
   // Admission pipeline: the request carries the counts of its group at the
   // decision, and an admitted cell fits its region at the commit
-  logic [    PG_W-1:0] request_pg;
-  logic [ CLASS_W-1:0] request_class;
-  logic [    PG_W-1:0] commit_pg;
-  logic [ CLASS_W-1:0] commit_class;
-  rz_lc_region_e       commit_region;
+  logic          [   PG_W-1:0] request_pg;
+  logic          [CLASS_W-1:0] request_class;
+  logic          [   PG_W-1:0] commit_pg;
+  logic          [CLASS_W-1:0] commit_class;
+  rz_lc_region_e               commit_region;
 
   assign request_pg    = u_dut.u_admit.request_pg_q;
   assign request_class = u_dut.u_admit.request_class_q;
@@ -881,6 +903,69 @@ module rz_lc_top_formal
       h_report_count :
       assert (REP_COUNT_W'(u_dut.u_report.report_count_q) == report.value[REP_COUNT_W-1:0]);
       h_report_output : assert (PORT_FIELD_W'(u_dut.u_report.report_output_q) == report.port);
+    end
+  end
+`endif
+
+
+`ifdef COVER_TURNOVER
+  // ---------------------------------------------------------------------------
+  // Turnover of every cell
+  // ---------------------------------------------------------------------------
+  // Reached once every address has been allocated, dequeued and freed by its
+  // release check at least twice. Its depth sets the depth of bounded runs.
+  localparam int TURNS = 2;
+  localparam int TURN_W = $clog2(TURNS + 1);
+
+  // The trace is searched in a plain setting, which shortens the search: one
+  // reset, a request offered in every cycle, every descriptor released in its
+  // own cycle, every report taken, no resync and no slot boundary, and APB
+  // writes to CTRL and FLUSH only
+  always_comb begin
+    if (!first_q) begin
+      assume (rst_ni && s_enq_tvalid_i);
+      assume ((s_rel_tvalid_i == m_deq_valid) && (s_rel_addr_i == m_deq_addr));
+      assume (m_rep_tready_i && !rep_resync_i && !slot_start_i);
+      if (psel_i) begin
+        assume (pwrite_i && (pstrb_i == 4'hF));
+        assume ((paddr_i == LC_REG_CTRL) || (paddr_i == LC_REG_FLUSH));
+      end
+    end
+  end
+
+  logic [CELLS-1:0][TURN_W-1:0] allocated_q;
+  logic [CELLS-1:0][TURN_W-1:0] dequeued_q;
+  logic [CELLS-1:0][TURN_W-1:0] freed_q;
+  logic                         turned_over;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      allocated_q <= '0;
+      dequeued_q  <= '0;
+      freed_q     <= '0;
+    end else begin
+      for (int a = 0; a < CELLS; a++) begin
+        if (enq_valid && (enq_addr == ADDR_W'(a)) && (allocated_q[a] != TURN_W'(TURNS))) begin
+          allocated_q[a] <= allocated_q[a] + 1'b1;
+        end
+        if (depart_valid && (depart_addr == ADDR_W'(a)) && (dequeued_q[a] != TURN_W'(TURNS))) begin
+          dequeued_q[a] <= dequeued_q[a] + 1'b1;
+        end
+        if (join_valid && (join_addr == ADDR_W'(a)) && (freed_q[a] != TURN_W'(TURNS))) begin
+          freed_q[a] <= freed_q[a] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    turned_over = 1'b1;
+    for (int a = 0; a < CELLS; a++) begin
+      turned_over &= (allocated_q[a] == TURN_W'(TURNS)) && (dequeued_q[a] == TURN_W'(TURNS)) &&
+          (freed_q[a] == TURN_W'(TURNS));
+    end
+    if (active) begin
+      c_turnover : cover (turned_over);
     end
   end
 `endif

@@ -16,7 +16,9 @@ module rz_lc_top_checker
     localparam int CNT_W     = ADDR_W + 1,
     localparam int N_QUEUES  = N_OUTPUTS * N_CLASSES,
     localparam int QUEUE_W   = $clog2(N_QUEUES),
-    localparam int N_PGS     = N_SOURCES * N_CLASSES
+    localparam int N_PGS     = N_SOURCES * N_CLASSES,
+    localparam int PG_W      = $clog2(N_PGS),
+    localparam int RELEASE_W = $clog2(RELEASE_FIFO_DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,10 +54,36 @@ module rz_lc_top_checker
     input logic join_valid_i,
     input logic [ADDR_W-1:0] join_addr_i,
 
+    // Pipeline registers
+    input logic enq_phase_i,
+    input logic request_valid_i,
+    input logic [PG_W-1:0] request_pg_i,
+    input logic [SOURCE_W-1:0] request_source_i,
+    input logic [CLASS_W-1:0] request_class_i,
+    input logic [QUEUE_W-1:0] request_queue_i,
+    input logic [CNT_W:0] request_minc_i,
+    input logic [CNT_W:0] request_shc_i,
+    input logic [CNT_W:0] request_hrc_i,
+    input logic commit_valid_i,
+    input logic [PG_W-1:0] commit_pg_i,
+    input logic [CLASS_W-1:0] commit_class_i,
+    input rz_lc_region_e commit_region_i,
+    input logic install_i,
+    input logic [QUEUE_W-1:0] install_queue_i,
+    input logic [RELEASE_W:0] release_count_i,
+    input logic [RELEASE_W-1:0] release_read_ptr_i,
+    input logic [RELEASE_W-1:0] release_write_ptr_i,
+    input logic release_pop_i,
+    input logic owned_head_i,
+    input logic set_valid_i,
+
     // Books of the units
     input logic [CNT_W-1:0] free_count_i,
     input logic [CELLS-1:0] owned_i,
     input logic [N_QUEUES-1:0][CNT_W-1:0] length_i,
+    input logic [N_QUEUES-1:0] nonempty_i,
+    input logic [N_QUEUES-1:0][ADDR_W-1:0] head_i,
+    input logic [N_QUEUES-1:0][ADDR_W-1:0] tail_i,
     input logic [N_OUTPUTS-1:0][CNT_W-1:0] count_i,
     input logic [N_PGS-1:0][CNT_W-1:0] minc_i,
     input logic [N_PGS-1:0][CNT_W-1:0] shc_i,
@@ -64,7 +92,6 @@ module rz_lc_top_checker
     input logic grant_full_i
 );
 
-  localparam int PG_W = $clog2(N_PGS);
   localparam int SUM_W = CNT_W + $clog2(N_QUEUES + N_PGS) + 2;
   localparam int BOUND = 2 * N_OUTPUTS + 8;
   localparam int PEND_W = $clog2(2 * GRANT_FIFO_DEPTH + 1);
@@ -166,6 +193,43 @@ module rz_lc_top_checker
   a_length_is_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni) length_mismatch == '0);
 
+  // Free count, heads and tails
+  // The head of a queue whose next head is being installed is not checked,
+  // because it still names the cell that left.
+  logic [   CNT_W-1:0] free_cells;
+  logic [N_QUEUES-1:0] head_mismatch;
+  logic [N_QUEUES-1:0] tail_mismatch;
+
+  always_comb begin
+    free_cells = '0;
+    for (int a = 0; a < CELLS; a++) begin
+      free_cells = free_cells + CNT_W'(state_q[a] == CELL_FREE);
+    end
+    for (int q = 0; q < N_QUEUES; q++) begin
+      head_mismatch[q] = 1'b0;
+      tail_mismatch[q] = 1'b0;
+      if ((order_q[q].size() != 0) && !(install_i && (install_queue_i == QUEUE_W'(q)))) begin
+        head_mismatch[q] = head_i[q] != order_q[q][0];
+      end
+      if (order_q[q].size() != 0) begin
+        tail_mismatch[q] = tail_i[q] != order_q[q][order_q[q].size()-1];
+      end
+    end
+  end
+
+  a_free_is_cells :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_i == free_cells);
+
+  a_head_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_mismatch == '0);
+
+  a_tail_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_mismatch == '0);
+
+  a_install_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_i |-> nonempty_i[install_queue_i]);
+
   // ---------------------------------------------------------------------------
   // FIFO order per queue
   // ---------------------------------------------------------------------------
@@ -176,6 +240,68 @@ module rz_lc_top_checker
   a_depart_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       depart_valid_i |-> depart_source_i == source_q[depart_addr_i]);
+
+  // ---------------------------------------------------------------------------
+  // Admission pipeline
+  // ---------------------------------------------------------------------------
+  // The request carries the counts of its group as they stand at the decision,
+  // and an admitted cell fits its region under the limits of the decision
+  // cycle at its commit.
+  a_request_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_valid_i |->
+      (request_pg_i == {request_source_i, request_class_i}) &&
+      (request_queue_i[CLASS_W-1:0] == request_class_i));
+
+  a_request_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_valid_i |->
+      (request_minc_i == {1'b0, minc_i[request_pg_i]}) &&
+      (request_shc_i == {1'b0, shc_i[request_pg_i]}) &&
+      (request_hrc_i == {1'b0, hrc_i[request_pg_i]}));
+
+  a_commit_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_i |->
+      (commit_pg_i == {enq_source_i, commit_class_i}) &&
+      (enq_queue_i[CLASS_W-1:0] == commit_class_i) && (commit_region_i != 2'd3));
+
+  // Limits of the decision cycle
+  logic [N_CLASSES-1:0][CNT_W-1:0] decision_min_q;
+  logic [N_CLASSES-1:0][CNT_W-1:0] decision_headroom_q;
+  logic [    CNT_W-1:0]            decision_shared_q;
+
+  always_ff @(posedge clk_i) begin
+    decision_min_q      <= min_cells_i;
+    decision_headroom_q <= headroom_i;
+    decision_shared_q   <= shared_size_i;
+  end
+
+  a_commit_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_valid_i && (commit_region_i == REGION_MIN) |->
+      minc_i[commit_pg_i] < decision_min_q[commit_class_i]);
+
+  a_commit_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_valid_i && (commit_region_i == REGION_SHARED) |-> shared_used_i < decision_shared_q);
+
+  a_commit_headroom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_valid_i && (commit_region_i == REGION_HEADROOM) |->
+      hrc_i[commit_pg_i] < decision_headroom_q[commit_class_i]);
+
+  // ---------------------------------------------------------------------------
+  // Release FIFO and ownership check
+  // ---------------------------------------------------------------------------
+  a_release_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (release_count_i <= (RELEASE_W + 1)'(RELEASE_FIFO_DEPTH)) &&
+      (release_write_ptr_i == release_read_ptr_i + release_count_i[RELEASE_W-1:0]));
+
+  a_set_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |-> enq_phase_i);
+
+  a_check_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_pop_i |-> owned_head_i == owned_i[join_addr_i]);
 
   // ---------------------------------------------------------------------------
   // Priority-group and pool counts
@@ -400,40 +526,64 @@ bind rz_lc_top rz_lc_top_checker #(
     .N_SOURCES(N_SOURCES),
     .CELLS    (CELLS)
 ) u_top_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .pause_o        (pause_o),
-    .grant_valid_i  (grant_valid_i),
-    .grant_port_i   (grant_port_i),
-    .m_rep_tvalid_o (m_rep_tvalid_o),
-    .m_rep_tready_i (m_rep_tready_i),
-    .m_rep_tdata_o  (m_rep_tdata_o),
-    .rep_resync_i   (rep_resync_i),
-    .settle_i       (cfg_bus.settle),
-    .class_ctrl_i   (cfg_bus.class_ctrl),
-    .min_cells_i    (cfg_bus.min_cells),
-    .headroom_i     (cfg_bus.headroom),
-    .shared_size_i  (cfg_bus.shared_size),
-    .enq_valid_i    (enq_bus.valid),
-    .enq_queue_i    (enq_bus.queue_index),
-    .enq_source_i   (enq_bus.source),
-    .enq_addr_i     (enq_bus.addr),
-    .depart_valid_i (depart_bus.valid),
-    .depart_output_i(depart_bus.out_index),
-    .depart_class_i (depart_bus.class_index),
-    .depart_source_i(depart_bus.source),
-    .depart_addr_i  (depart_bus.addr),
-    .retire_i       (depart_bus.retire),
-    .retire_output_i(depart_bus.retire_output),
-    .join_valid_i   (u_buffer.join_cell),
-    .join_addr_i    (u_buffer.release_head),
-    .free_count_i   (alloc_bus.free_count),
-    .owned_i        (u_buffer.owned),
-    .length_i       (u_queue.length_q),
-    .count_i        (qstat_bus.count),
-    .minc_i         (u_admit.minc),
-    .shc_i          (u_admit.shc),
-    .hrc_i          (u_admit.hrc),
-    .shared_used_i  (pg_bus.shared_used),
-    .grant_full_i   (grant_bus.full)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .pause_o            (pause_o),
+    .grant_valid_i      (grant_valid_i),
+    .grant_port_i       (grant_port_i),
+    .m_rep_tvalid_o     (m_rep_tvalid_o),
+    .m_rep_tready_i     (m_rep_tready_i),
+    .m_rep_tdata_o      (m_rep_tdata_o),
+    .rep_resync_i       (rep_resync_i),
+    .settle_i           (cfg_bus.settle),
+    .class_ctrl_i       (cfg_bus.class_ctrl),
+    .min_cells_i        (cfg_bus.min_cells),
+    .headroom_i         (cfg_bus.headroom),
+    .shared_size_i      (cfg_bus.shared_size),
+    .enq_valid_i        (enq_bus.valid),
+    .enq_queue_i        (enq_bus.queue_index),
+    .enq_source_i       (enq_bus.source),
+    .enq_addr_i         (enq_bus.addr),
+    .depart_valid_i     (depart_bus.valid),
+    .depart_output_i    (depart_bus.out_index),
+    .depart_class_i     (depart_bus.class_index),
+    .depart_source_i    (depart_bus.source),
+    .depart_addr_i      (depart_bus.addr),
+    .retire_i           (depart_bus.retire),
+    .retire_output_i    (depart_bus.retire_output),
+    .join_valid_i       (u_buffer.join_cell),
+    .join_addr_i        (u_buffer.release_head),
+    .enq_phase_i        (cfg_bus.enq_phase),
+    .request_valid_i    (u_admit.request_valid_q),
+    .request_pg_i       (u_admit.request_pg_q),
+    .request_source_i   (u_admit.request_source_q),
+    .request_class_i    (u_admit.request_class_q),
+    .request_queue_i    (u_admit.request_queue_q),
+    .request_minc_i     (u_admit.request_minc_q),
+    .request_shc_i      (u_admit.request_shc_q),
+    .request_hrc_i      (u_admit.request_hrc_q),
+    .commit_valid_i     (u_admit.commit_valid_q),
+    .commit_pg_i        (u_admit.commit_pg_q),
+    .commit_class_i     (u_admit.commit_class_q),
+    .commit_region_i    (u_admit.commit_region_q),
+    .install_i          (u_queue.install_q),
+    .install_queue_i    (u_queue.install_queue_q),
+    .release_count_i    (u_buffer.release_count),
+    .release_read_ptr_i (u_buffer.release_read_ptr),
+    .release_write_ptr_i(u_buffer.release_write_ptr),
+    .release_pop_i      (u_buffer.release_pop),
+    .owned_head_i       (u_buffer.owned_head),
+    .set_valid_i        (u_buffer.set_valid_q),
+    .free_count_i       (alloc_bus.free_count),
+    .owned_i            (u_buffer.owned),
+    .length_i           (u_queue.length_q),
+    .nonempty_i         (u_queue.nonempty_q),
+    .head_i             (u_queue.head_q),
+    .tail_i             (u_queue.tail_q),
+    .count_i            (qstat_bus.count),
+    .minc_i             (u_admit.minc),
+    .shc_i              (u_admit.shc),
+    .hrc_i              (u_admit.hrc),
+    .shared_used_i      (pg_bus.shared_used),
+    .grant_full_i       (grant_bus.full)
 );

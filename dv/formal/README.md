@@ -178,19 +178,29 @@ and the release check inside the block, and the properties compare the
 block's own books with it. Section numbers in this chapter refer to the
 Line-Card Manager Interface Specification.
 
-The harness also asserts invariants that tie the model to the queue table,
-the link RAM, the free list and the pipeline stages: the head and tail of a
-queue hold its first and last rank, every link entry names the next cell and
-its source, every free address appears exactly once among the unused
-addresses, the prefetch registers, the free-list RAM and its reads and writes
-in flight, and every stage works in its own phase. They are checked together
-with the properties.
+The harness also asserts the invariants that make the induction close at one
+cycle. They are proved with the properties, and they are listed in the
+following table.
+
+| Group | Invariant |
+|---|---|
+| Queue table and link RAM | The head of a nonempty queue names its cell of rank 0 with that cell's source, and its tail the cell of the last rank. A head being installed comes from a link read that names the cell of rank 0. Every queued cell but the last links to the cell of the next rank and carries its source. Ranks of one queue are distinct and below its length |
+| Free list | Every free address appears exactly once among the unused addresses above the bump counter, the prefetch registers, the free-list RAM entries between its pointers, and the RAM read and write in flight. FREE equals the free cells of the model, and the queue lengths add up to its queued cells |
+| Ownership | The ownership view of rz_lc_buffer equals the held cells. A release check reads the bit of its address as it stands at the start of the check cycle, through the word read in the cycle before and the forwarded set. Sets are written in enqueue-phase cycles |
+| Release FIFO | The count is at most RELEASE_FIFO_DEPTH and the write pointer leads the read pointer by the count |
+| Admission pipeline | A request carries its group and the counts of that group at the decision. A commit carries a valid region, and an admitted cell fits that region under the limits of the decision cycle |
+| Pipeline stages | Every stage works in its own phase, a remaining flush count never exceeds its queue length, and a departure takes a nonempty queue |
 
 Every property is also a concurrent assertion in rz_lc_top_checker, which is
 bound into rz_lc_top in every simulation that compiles the line-card
 assertion list. The checker keeps the queue order in one list per queue and
 opens one report obligation per output and cycle, in place of the free
-choices of the harness.
+choices of the harness. The invariants of the design among the helpers are
+also there: a_head_oldest, a_tail_newest, a_install_nonempty,
+a_free_is_cells, a_request_group, a_request_counts, a_commit_group,
+a_commit_min, a_commit_shared, a_commit_headroom, a_release_fifo, a_set_phase
+and a_check_owned. The ranks, the link entries and the free-list occurrences
+are bookkeeping of the harness and have no simulation assertion.
 
 ### 7.2 Running
 
@@ -201,22 +211,31 @@ them with the scheduler's. The verdict rules of section 2 apply, and
 
 ### 7.3 Properties
 
-The properties are listed in the following table. A bounded check holds for
-every trace of the given length from reset, and proves nothing beyond it.
+The properties are listed in the following table. A proof holds for every
+reachable state. A bounded check holds for every trace of the given length
+from reset, and proves nothing beyond it.
 
 | Run | Property | Mode | Depth | Engine |
 |---|---|---|---|---|
-| lc_top.cells | FREE plus the queue lengths plus the ownership bits set equals CELLS in every cycle. An allocation takes a free address, a departure a queued one and a release check a held one, the ownership bits are the held addresses, and every free address is in the free structure once. A departure takes the cell of rank 0 of its queue, with the source recorded at its enqueue, so cells leave each queue in enqueue order. The response and the descriptor carry the committed address | bounded | 20 | abc bmc3 |
-| lc_top.counts | MINC + SHC + HRC of every priority group equals its queued cells, and SH_USED equals the sum of SHC. MINC, HRC and SH_USED stay at or below MIN, HEADROOM and SHARED_SIZE from one cycle to the next while the limit is the same as in the cycle before, which is the decision cycle. The cell model and its invariants are checked with them | bounded | 20 | abc bmc3 |
+| lc_top.cells | FREE plus the queue lengths plus the ownership bits set equals CELLS in every cycle. An allocation takes a free address, a departure a queued one and a release check a held one, the ownership bits are the held addresses, and every free address is in the free structure once. A departure takes the cell of rank 0 of its queue, with the source recorded at its enqueue, so cells leave each queue in enqueue order. The response and the descriptor carry the committed address | proof | 1 | smtbmc bitwuzla |
+| lc_top.counts | MINC + SHC + HRC of every priority group equals its queued cells, and SH_USED equals the sum of SHC. MINC, HRC and SH_USED stay at or below MIN, HEADROOM and SHARED_SIZE from one cycle to the next while the limit is the same as in the cycle before, which is the decision cycle. The cell model and its invariants are proved with them | proof | 1 | smtbmc bitwuzla |
 | lc_top.pause | pause_o(pg) is 1 in t + 1 when the class of pg is lossless and HRC > 0 at the start of t, outside the settle window. Through the settle window pause_o keeps its value, and in reset it is 0 | proof | 2 | smtbmc yices |
-| lc_top.report | With m_rep_tready_i high and rep_resync_i low, a difference U(j) - SH(j) at the start of a freely chosen cycle c is covered by accepted count reports of its kind by cycle c + 2 x N_OUTPUTS + 8 (c + 12), unless U(j) - SH(j) loses its sign first. SH(j) and G(j) are kept by the harness from the rules of section 7.2 | bounded | 20 | smtbmc yices |
+| lc_top.report | With m_rep_tready_i high and rep_resync_i low, a difference U(j) - SH(j) at the start of a freely chosen cycle c is covered by accepted count reports of its kind by cycle c + 2 x N_OUTPUTS + 8 (c + 12), unless U(j) - SH(j) loses its sign first (section 7.5). SH(j) and G(j) are kept by the harness from the rules of section 7.2 | bounded | 20 | smtbmc yices |
+| lc_top.report_turnover | The property of lc_top.report | bounded | 42 | abc bmc3 |
+| lc_top.turnover | Cover: every one of the eight addresses is allocated, dequeued and freed by its release check twice | cover | 42 | smtbmc bitwuzla |
 
 The limits of lc_top.counts are kept only while the limit is unchanged,
 because a write that lowers MIN, HEADROOM or SHARED_SIZE can leave a count
 above it (section 8.4). The threshold T(c) bounds SHC only at admission, and
 is not checked as a limit.
 
-### 7.4 Assumptions
+The report bound is not proved. An induction run of 16 cycles ended in a
+counterexample that starts from an unreachable state of the report pipeline,
+and the bounded run of 42 cycles then found the failure listed under known
+issues below, so no strengthening was written. lc_top.report_turnover runs to the length of the
+lc_top.turnover trace, in which all eight cells are recycled twice.
+
+### 7.4 Assumptions and cut points
 
 The assumptions are listed in the following table. Every other input is free,
 including grants for any output in any cycle, releases of any address, report
@@ -229,20 +248,55 @@ any time. No assumption on grants was needed.
 | An APB access phase follows a setup phase with the same address, direction, data and strobes | AMBA APB4 |
 | slot_start_i is never high in two consecutive cycles. The scheduler spaces boundaries by at least MIN_SLOT_LEN cycles | Ritzville-OCS Interface Specification, section 3.1 |
 
+The cover of lc_top.turnover is searched in a plain setting, which shortens
+the search and still gives a trace of the design: no reset after the first
+cycle, a request offered in every cycle, every descriptor released in its own
+cycle, m_rep_tready_i high, rep_resync_i and slot_start_i low, and APB writes
+to CTRL and FLUSH only.
+
+The proofs of lc_top.cells and lc_top.counts replace the signals of the
+following table with free values in every cycle. Each of them can then take
+every value that the design drives, so a property proved with the cuts holds
+for the design. The cuts leave out the registers, the report unit and the
+reservation tree, which the properties do not depend on. The bounded runs,
+the cover and lc_top.pause use the design uncut.
+
+| Signal | Runs | Effect |
+|---|---|---|
+| Configuration bus of rz_lc_regs, except the phase | cells, counts | Any class table, SHARED_SIZE, ENABLE and settle window in any cycle |
+| Flush command | cells, counts | Flushes of any queue or output at any time, also while one runs |
+| Grant push from rz_lc_report | cells, counts | Grants enter the grant FIFO in any cycle |
+| min_open, shared_open and headroom_open of rz_lc_admit | cells | Any region test result, so any admission while FREE > 0 |
+| reserve_clear of rz_lc_admit | counts | Any result of the FREE > R test |
+
 ### 7.5 Results
 
 The results of `make -C dv/formal BUILD=<absolute build folder> JOBS=2 lc`
 on a shared eight-core machine are listed in the following table, with the
-wall time of each run.
+wall time of each run. The target took 259 s of wall time and 411 s of
+processor time.
 
 | Run | Status | Seconds |
 |---|---|---|
-| lc_top.cells | PASS, bounded at 20 cycles | 205 |
-| lc_top.counts | PASS, bounded at 20 cycles | 259 |
+| lc_top.cells | PASS, proof | 210 |
+| lc_top.counts | PASS, proof | 137 |
+| lc_top.turnover | PASS, cover reached in step 41 | 105 |
+| lc_top.report | PASS, bounded at 20 cycles | 21 |
 | lc_top.pause | PASS, proof | 3 |
-| lc_top.report | PASS, bounded at 20 cycles | 10 |
+| lc_top.report_turnover | FAIL in step 21, known issue | 21 |
 
 ### 7.6 Known issues and limits
+
+lc_top.report_turnover fails in step 21, and it is listed in LC_KNOWN. In the
+trace, output 0 holds three cells with SH(0) = 0 at the start of cycle 8, in
+which a resync report is accepted, and m_rep_tready_i stays high and
+rep_resync_i low through cycle 20. Flush steps of output 0 commit in cycles
+10 and 12, and further cells of output 0 commit in cycles 13 and 17, so
+U(0) - SH(0) stays positive. The arrival reports for output 0 accepted from
+cycle 8 on carry 1 in cycle 13 and 1 in cycle 18. They add up to 2 by cycle
+20, and section 7.5 asks for the 3 of the obligation of cycle 8. Each report
+carries the difference of its compute cycle, which the flushes had lowered.
+The 20-cycle run lc_top.report stays as the check of the shorter traces.
 
 lc_top.report first failed at cycle 17. A cell queued for output 1 with
 SH(1) = 0 stayed unreported while a flush of output 1 ran, because the compute
@@ -250,13 +304,8 @@ stage of rz_lc_report followed grants, retirements and departures after its
 fetch but not enqueue commits (design review M5). The compute stage now reads
 the queue count live, and the run passes to its depth of 20 cycles.
 
-Only lc_top.pause is a full proof. The cell model invariants were written for
-k-induction, but induction runs of lc_top.cells at depths 1, 3 and 4 with
-yices, bitwuzla and boolector did not finish. Two ended at the timeout of
-480 s and the others were stopped after one to five minutes, so lc_top.cells
-and lc_top.counts are bounded. All eight addresses are allocated at the
-earliest in cycle 17, so within 20 cycles at most one released address is
-allocated again, through the prefetch registers. The path of released
-addresses through the free-list RAM is checked only by rz_lc_top_checker in
-simulation. The report bound is checked for 20 cycles, which hold at most one
-bound window after the first enqueue.
+The proofs hold at the formal build only. The head report bound of section
+7.5 is not checked by the harness. The cover is reached in step 41 of the
+plain setting and in no earlier step of it, which a search from step 0 showed
+once. The run in the target checks step 41 only. The proofs read the
+ownership view of rz_lc_buffer, which the ASAP7 macro build does not have.
