@@ -229,11 +229,12 @@ because a write that lowers MIN, HEADROOM or SHARED_SIZE can leave a count
 above it (section 8.4). The threshold T(c) bounds SHC only at admission, and
 is not checked as a limit.
 
-The report bound is not proved. An induction run of 16 cycles ended in a
-counterexample that starts from an unreachable state of the report pipeline,
-and the bounded run of 42 cycles then found the failure listed under known
-issues below, so no strengthening was written. lc_top.report_turnover runs to the length of the
-lc_top.turnover trace, in which all eight cells are recycled twice.
+The report bound is not proved. An induction run of 16 cycles, on the report
+unit before its latest update, ended in a counterexample that starts from an
+unreachable state of the report pipeline, and the bounded run of 42 cycles
+then found the failure listed under known issues below, so no strengthening
+was written. lc_top.report_turnover runs to the length of the lc_top.turnover
+trace, in which all eight cells are recycled twice.
 
 ### 7.4 Assumptions and cut points
 
@@ -273,27 +274,27 @@ the cover and lc_top.pause use the design uncut.
 
 The results of `make -C dv/formal BUILD=<absolute build folder> JOBS=2 lc`
 on a shared eight-core machine are listed in the following table, with the
-wall time of each run. The target took 259 s of wall time and 411 s of
+wall time of each run. The target took 206 s of wall time and 305 s of
 processor time.
 
 | Run | Status | Seconds |
 |---|---|---|
-| lc_top.cells | PASS, proof | 210 |
-| lc_top.counts | PASS, proof | 137 |
-| lc_top.turnover | PASS, cover reached in step 41 | 105 |
-| lc_top.report | PASS, bounded at 20 cycles | 21 |
+| lc_top.cells | PASS, proof | 125 |
+| lc_top.counts | PASS, proof | 68 |
+| lc_top.turnover | PASS, cover reached in step 41 | 119 |
+| lc_top.report | PASS, bounded at 20 cycles | 19 |
 | lc_top.pause | PASS, proof | 3 |
-| lc_top.report_turnover | FAIL in step 21, known issue | 21 |
+| lc_top.report_turnover | FAIL in step 21, known issue | 24 |
 
 ### 7.6 Known issues and limits
 
 lc_top.report_turnover fails in step 21, and it is listed in LC_KNOWN. In the
-trace, output 0 holds three cells with SH(0) = 0 at the start of cycle 8, in
-which a resync report is accepted, and m_rep_tready_i stays high and
-rep_resync_i low through cycle 20. Flush steps of output 0 commit in cycles
-10 and 12, and further cells of output 0 commit in cycles 13 and 17, so
+trace, output 0 holds three cells with SH(0) = 0 at the start of cycle 8, and
+m_rep_tready_i stays high and rep_resync_i low through cycle 20, after a
+resync report accepted in cycle 6. Flush steps of output 0 commit in cycles 8,
+10 and 16, and further cells of output 0 commit in cycles 11 and 17, so
 U(0) - SH(0) stays positive. The arrival reports for output 0 accepted from
-cycle 8 on carry 1 in cycle 13 and 1 in cycle 18. They add up to 2 by cycle
+cycle 8 on carry 1 in cycle 11 and 1 in cycle 17. They add up to 2 by cycle
 20, and section 7.5 asks for the 3 of the obligation of cycle 8. Each report
 carries the difference of its compute cycle, which the flushes had lowered.
 The 20-cycle run lc_top.report stays as the check of the shorter traces.
@@ -301,8 +302,8 @@ The 20-cycle run lc_top.report stays as the check of the shorter traces.
 lc_top.report first failed at cycle 17. A cell queued for output 1 with
 SH(1) = 0 stayed unreported while a flush of output 1 ran, because the compute
 stage of rz_lc_report followed grants, retirements and departures after its
-fetch but not enqueue commits (design review M5). The compute stage now reads
-the queue count live, and the run passes to its depth of 20 cycles.
+fetch but not enqueue commits (design review M5). The compute stage now
+follows enqueue commits too, and the run passes to its depth of 20 cycles.
 
 The proofs hold at the formal build only. The head report bound of section
 7.5 is not checked by the harness. The cover is reached in step 41 of the
