@@ -209,6 +209,13 @@ The manager's runs alone are started with
 them with the scheduler's. The verdict rules of section 2 apply, and
 `summary.txt` lists the manager's runs after an `lc` run.
 
+The base case of a one-cycle induction covers the first cycle after reset
+only, so a fault of the cell path usually ends lc_top.cells or lc_top.counts
+as UNKNOWN, and the log names the helper or property that the induction step
+broke. Two faults planted in copies of the RTL were found that way: a release
+check without the forwarded set broke h_check_owned, and a head install after
+the last cell of a queue left broke h_install_nonempty and h_install_cell.
+
 ### 7.3 Properties
 
 The properties are listed in the following table. A proof holds for every
