@@ -566,12 +566,19 @@ Head         HEAD_BOUND =        A head report owed at the start of c is sent
 ===========  ==================  ============================================
 
 HEAD_BOUND is 48 cycles in the small build, 144 in the large build and 20 in
-the formal build. Every cycle in which a difference stands is an obligation
-of its own. The obligation of cycle c is met once the count reports of its
-kind for j that are accepted from c on add up to the difference at the start
-of c, and it vanishes once U(j) - SH(j) no longer has its sign, so a count
-report that leaves part of the difference unreported does not restart its
-wait. A head report is sent in the sense of section 7.4, so under
+the formal build.
+
+Every cycle c in which U(j) differs from SH(j) is a count obligation of its
+own, of the kind of the difference (arrival when U(j) > SH(j), discard when
+SH(j) > U(j)). It starts at the size of the difference at the start of c.
+Every count report of its kind for j that is accepted in a cycle from c on
+lowers it by the report's count, and at the start of every later cycle it is
+cut to the difference of its kind standing then (0 when the difference has
+the other sign or is 0). It is met when it reaches 0, which must happen no
+later than the start of cycle c + REPORT_BOUND + 1. The part of a difference
+that departures or grants remove before it is reported is therefore no
+longer owed, and a count report that leaves part of a difference unreported
+does not restart its wait. A head report is sent in the sense of section 7.4, so under
 back-to-back dequeues of one output, as in a flush, a head report with a
 current stamp still rises at least every HEAD_BOUND cycles.
 
