@@ -1051,11 +1051,11 @@ class Model:
     # -------------------------------------------------------------------------
     # Report bounds
     # -------------------------------------------------------------------------
-    # A count obligation [c, target] of output j stands for the difference
-    # D = U - SH at the start of cycle c, and is met once the counts of its
-    # kind accepted for j reach target, which is their sum before c plus |D|.
-    # Only a cycle whose target exceeds the newest one is kept, because an
-    # older obligation with a higher target is due first.
+    # A count obligation [c, target] of output j is met once the counts of its
+    # kind accepted for j reach target. It starts as their sum before c plus
+    # |D| at the start of c, and the start of every later cycle cuts it to
+    # that sum plus the |D| then standing. Every obligation with a target at or
+    # above the new one is merged into the oldest of them, which is due first.
 
     def _bound_start(self, t, levels):
         live = bool(levels["RTREADY"] and not levels["RESYNC"])
@@ -1088,10 +1088,16 @@ class Model:
             self.count_sign[j] = sign
         if not sign:
             return
+
+        # cut to the difference standing at the start of t + 1
         target = self.count_sum[j][sign < 0] + abs(d)
-        if not owed or target > owed[-1][1]:
-            owed.append([t + 1, target])
+        since = None
+        while owed and owed[-1][1] >= target:
+            since = owed.pop()[0]
+        if since is None:
+            since = t + 1
             heapq.heappush(self.deadlines, (t + 1 + self.p.report_bound, "count", j, t + 1))
+        owed.append([since, target])
 
     def _count_deadline(self, t, j, since):
         owed = self.count_owed.get(j)

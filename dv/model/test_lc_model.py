@@ -406,6 +406,41 @@ def test_report_bound_only_while_tready_high():
                                        "cycle 16 with no report by cycle 28")]
 
 
+def flush_lines(reports, end):
+    # m_rep_tready_i rises in 11 with U(0) = 3 and SH(0) = 0: two cells of
+    # class 0 and one of class 1. The flush of class 0 written in 11 commits
+    # in 15 and 17, and a class 1 cell accepted in 16 commits in 18, so U(0)
+    # is 2 from 16, 1 from 18 and 2 again from 19
+    lines = ["PARAM 2 2 2 16", "RST 0 0", "RTREADY 0 0", "RST 2 1", "APBW 3 0x008 0x1 0xf 0",
+             "RTREADY 11 1", "APBW 11 0x014 0x000 0xf 0",
+             "DEQ 16 0 0 0 0 0 1", "DEQ 18 1 0 0 0 0 1"]
+    lines += [f"ETREADY {t} {1 - t % 2}" for t in range(2, end + 1)]
+    for k, (cycle, cls) in enumerate([(4, 0), (6, 0), (8, 1), (16, 1)]):
+        lines += [f"ENQ {cycle} 0 {cls} 0", f"RSP {cycle + 2} 0 0 {k}"]
+    for cycle, data in reports:
+        lines += [f"RVALID {cycle} {data:#x}", f"REP {cycle} {data:#x}"]
+    return sort_body(lines + [f"END {end}"])
+
+
+def test_report_bound_cut_by_flush():
+    # the obligation of 11 is cut to 1 in 18, so the arrival of 1 in 20 meets
+    # it although 3 cells stood in 11, and the cell of 19 is met in 28
+    model = run_lines(flush_lines([(20, 0x1), (21, 0x40000000), (28, 0x1)], 34))
+    assert model.passed(), model.mismatches
+    assert model.figures["count latency max"] == 9
+
+
+def test_report_bound_cut_part_still_owed():
+    # the flush leaves 1 of the 3 cells of 11 owed, late after 23
+    model = run_lines(flush_lines([(24, 0x1), (25, 0x40000000), (28, 0x1)], 34))
+    assert bound_texts(model) == [(23, "output 0: U 2 and SH 0, the difference of "
+                                       "cycle 11 with no report by cycle 23")]
+    # the difference of 19 stays owed in full until 31
+    model = run_lines(flush_lines([(20, 0x1), (21, 0x40000000), (32, 0x1)], 34))
+    assert bound_texts(model) == [(31, "output 0: U 2 and SH 1, the difference of "
+                                       "cycle 19 with no report by cycle 31")]
+
+
 def head_lines(grants, reports, end):
     # four cells of stamps 5 to 8 to output 0, all reported in 13; a grant in
     # E cycle G pops in G + 1, commits in G + 3 and gives its descriptor in G + 4
