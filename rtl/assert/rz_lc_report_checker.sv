@@ -63,18 +63,27 @@ module rz_lc_report_checker
   // Count obligations
   // ---------------------------------------------------------------------------
   // Every cycle in which U(j) and SH(j) differ opens an obligation in the
-  // slot of its cycle. It is met once the accepted count reports of its kind
-  // add up to the difference, and it vanishes with the difference. A slot
-  // still open when its cycle comes round again is late.
+  // slot of its cycle. Accepted count reports of its kind lower it, and the
+  // start of every later cycle cuts it to the difference of its kind then
+  // standing. A slot whose cut value is still above 0 when its cycle comes
+  // round again is late.
   logic [   SLOT_W-1:0] slot_q;
   logic                 duty_open_q   [N_OUTPUTS][SLOTS];
   logic                 duty_arrival_q[N_OUTPUTS][SLOTS];
   int                   duty_left_q   [N_OUTPUTS][SLOTS];
+  int                   arrival_left  [N_OUTPUTS];
+  int                   discard_left  [N_OUTPUTS];
   logic [N_OUTPUTS-1:0] count_late;
 
   always_comb begin
     for (int j = 0; j < N_OUTPUTS; j++) begin
-      count_late[j] = duty_open_q[j][slot_q];
+      int standing;
+      arrival_left[j] = (unreported[j] > shadow_q[j]) ?
+          int'(unreported[j]) - int'(shadow_q[j]) : 0;
+      discard_left[j] = (unreported[j] < shadow_q[j]) ?
+          int'(shadow_q[j]) - int'(unreported[j]) : 0;
+      standing = duty_arrival_q[j][slot_q] ? arrival_left[j] : discard_left[j];
+      count_late[j] = duty_open_q[j][slot_q] && (duty_left_q[j][slot_q] > 0) && (standing > 0);
     end
   end
 
@@ -90,11 +99,9 @@ module rz_lc_report_checker
       slot_q <= (int'(slot_q) == SLOTS - 1) ? '0 : slot_q + 1'b1;
       for (int j = 0; j < N_OUTPUTS; j++) begin
         logic arrival_owed;
-        logic discard_owed;
         logic taken;
         int   count;
-        arrival_owed = unreported[j] > shadow_q[j];
-        discard_owed = unreported[j] < shadow_q[j];
+        arrival_owed = arrival_left[j] > 0;
         taken = count_accepted && (32'(report.port) == j);
         count = int'(report.value[REP_COUNT_W-1:0]);
         for (int k = 0; k < SLOTS; k++) begin
@@ -102,20 +109,21 @@ module rz_lc_report_checker
           if (!in_bound) begin
             duty_open_q[j][k] <= 1'b0;
           end else if (k == int'(slot_q)) begin
-            left = arrival_owed ? int'(unreported[j]) - int'(shadow_q[j]) :
-                int'(shadow_q[j]) - int'(unreported[j]);
+            left = arrival_owed ? arrival_left[j] : discard_left[j];
             if (taken && ((report.kind == REP_ARRIVAL) == arrival_owed)) begin
               left = left - count;
             end
-            duty_open_q[j][k]    <= (arrival_owed || discard_owed) && (left > 0);
+            duty_open_q[j][k]    <= left > 0;
             duty_arrival_q[j][k] <= arrival_owed;
             duty_left_q[j][k]    <= left;
           end else if (duty_open_q[j][k]) begin
-            left = duty_left_q[j][k];
+            int standing;
+            standing = duty_arrival_q[j][k] ? arrival_left[j] : discard_left[j];
+            left = (duty_left_q[j][k] < standing) ? duty_left_q[j][k] : standing;
             if (taken && ((report.kind == REP_ARRIVAL) == duty_arrival_q[j][k])) begin
               left = left - count;
             end
-            duty_open_q[j][k] <= (duty_arrival_q[j][k] ? arrival_owed : discard_owed) && (left > 0);
+            duty_open_q[j][k] <= left > 0;
             duty_left_q[j][k] <= left;
           end
         end

@@ -381,10 +381,11 @@ module rz_lc_top_checker
   // Report bound
   // ---------------------------------------------------------------------------
   // SH(j) and G(j) follow the rules of the shadow. Every cycle with a
-  // difference opens an obligation for it. An obligation is met once the
-  // accepted count reports of its kind add up to it, and lapses once U(j) -
-  // SH(j) loses its sign. A cycle with m_rep_tready_i low or rep_resync_i high
-  // drops every obligation.
+  // difference opens an obligation for it. Accepted count reports of its kind
+  // lower it, and the start of every later cycle cuts it to the difference of
+  // its kind then standing. One still above 0 after the cut at the start of
+  // its cycle plus BOUND + 1 is late. A cycle with m_rep_tready_i low or
+  // rep_resync_i high then drops every obligation.
   typedef struct {
     logic arrival;
     int   left;
@@ -447,6 +448,8 @@ module rz_lc_top_checker
         logic        discard_owed;
         logic        arrival_taken;
         logic        discard_taken;
+        int          arrival_left;
+        int          discard_left;
         obligation_t kept          [$];
 
         kept.delete();
@@ -461,25 +464,36 @@ module rz_lc_top_checker
         arrival_taken = accept && (report.port == PORT_FIELD_W'(j)) && (report.kind == REP_ARRIVAL);
         discard_taken = accept && (report.port == PORT_FIELD_W'(j)) && (report.kind == REP_DISCARD);
 
-        if (!m_rep_tready_i || rep_resync_i) begin
-          owed_q[j].delete();
-        end else begin
-          foreach (owed_q[j][k]) begin
-            obligation_t item;
-            item = owed_q[j][k];
-            if (item.arrival ? arrival_owed : discard_owed) begin
+        arrival_left = arrival_owed ? int'(unreported[j]) - int'(shadow_q[j]) : 0;
+        discard_left = discard_owed ? int'(shadow_q[j]) - int'(unreported[j]) : 0;
+
+        // cut, deadline, then the report of this cycle
+        foreach (owed_q[j][k]) begin
+          obligation_t item;
+          int          standing;
+          item = owed_q[j][k];
+          standing = item.arrival ? arrival_left : discard_left;
+          if (standing < item.left) begin
+            item.left = standing;
+          end
+          if (item.left > 0) begin
+            if (item.age > BOUND) begin
+              late_q[j] <= 1'b1;
+            end else begin
               if (item.arrival ? arrival_taken : discard_taken) begin
                 item.left -= report_count;
               end
               item.age++;
               if (item.left > 0) begin
                 kept.push_back(item);
-                if (item.age > BOUND) begin
-                  late_q[j] <= 1'b1;
-                end
               end
             end
           end
+        end
+
+        if (!m_rep_tready_i || rep_resync_i) begin
+          owed_q[j].delete();
+        end else begin
           if (arrival_owed || discard_owed) begin
             obligation_t item;
             item.arrival = arrival_owed;
