@@ -50,12 +50,14 @@ module rz_sys_occupancy
   bit        waiting     [N_PORTS];
 
   // Count obligations: every cycle in which U(j) and SH(j) differ owes that
-  // difference, met by the count reports of its kind accepted from then on.
-  // Cells reported are summed per kind, arrival first.
+  // difference, lowered by the count reports of its kind accepted from then
+  // on and cut at every later cycle to the difference of its kind standing.
+  // Cells reported are summed per kind, arrival first, and an obligation is
+  // met once the sum reaches its target.
   typedef struct {
     longint cycle;
     int     cells;
-    longint base;
+    longint target;
   } obligation_t;
 
   obligation_t obligations[N_PORTS] [N_PORTS] [$];
@@ -279,23 +281,29 @@ module rz_sys_occupancy
   endfunction
 
   // A count obligation is met within the bound while tready stays high. It
-  // vanishes once the difference loses its sign.
+  // is cut to the difference still standing, and ends with it.
   function automatic void check_obligations(int i, int j, int difference);
     obligation_t entry;
     int          sign;
     int          kind;
+    longint      standing;
     sign = (difference > 0) ? 1 : (difference < 0) ? -1 : 0;
     if (!bound_open[i] || sign != owed_sign[i][j]) obligations[i][j].delete();
     owed_sign[i][j] = sign;
     if (!bound_open[i] || sign == 0) return;
     kind = (sign > 0) ? KIND_ARRIVAL : KIND_DISCARD;
+    standing = reported[i][j][kind] + ((sign > 0) ? difference : -difference);
     entry.cycle = shared.cycle + 1;
     entry.cells = (sign > 0) ? difference : -difference;
-    entry.base = reported[i][j][kind];
+    entry.target = standing;
     obligations[i][j].push_back(entry);
     for (int k = obligations[i][j].size() - 1; k >= 0; k--) begin
       entry = obligations[i][j][k];
-      if (reported[i][j][kind] - entry.base >= entry.cells) begin
+      if (standing < entry.target) begin
+        entry.target = standing;
+        obligations[i][j][k] = entry;
+      end
+      if (reported[i][j][kind] >= entry.target) begin
         obligations[i][j].delete(k);
       end else if (shared.cycle - entry.cycle > REPORT_BOUND) begin
         shared.fail($sformatf(

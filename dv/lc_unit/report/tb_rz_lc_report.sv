@@ -278,10 +278,11 @@ module tb_rz_lc_report
     end
   endtask
 
-  // Every cycle in which U(j) and SH(j) differ is an obligation, met once the
-  // count reports of its kind accepted from that cycle on add up to the
-  // difference. SH(j) is the scheduler's count plus a serve whose grant
-  // reaches the manager in this cycle.
+  // Every cycle in which U(j) and SH(j) differ is an obligation of that
+  // difference. Count reports of its kind accepted from that cycle on lower
+  // it, and the start of every later cycle cuts it to the difference of its
+  // kind then standing. SH(j) is the scheduler's count plus a serve whose
+  // grant reaches the manager in this cycle.
   task automatic count_bound();
     rz_lc_report_t report;
     logic          accept;
@@ -295,15 +296,8 @@ module tb_rz_lc_report
       logic        arrival_owed;
       logic        discard_owed;
       count_duty_t kept          [$];
-      shadow_at_start[j] = -1;
-      if (!rep_tready || rep_resync || sched_resync) begin
-        count_duties[j].delete();
-        continue;
-      end
       shadow = occupancy[j] + (grant_valid && int'(grant_port) == j ? 1 : 0);
       unrep = unreported(j);
-      shadow_at_start[j] = shadow;
-      unreported_at_start[j] = unrep;
       arrival_owed = unrep > shadow;
       discard_owed = unrep < shadow;
       taken = 0;
@@ -313,10 +307,24 @@ module tb_rz_lc_report
         taken = int'(report.value[15:0]);
         taken_arrival = report.kind == REP_ARRIVAL;
       end
+
+      // Cut, deadline, then the report of this cycle
       foreach (count_duties[j][k]) begin
         count_duty_t duty;
+        int          standing;
         duty = count_duties[j][k];
-        if (duty.arrival ? arrival_owed : discard_owed) begin
+        standing = 0;
+        if (duty.arrival && arrival_owed) standing = unrep - shadow;
+        if (!duty.arrival && discard_owed) standing = shadow - unrep;
+        if (standing < duty.left) duty.left = standing;
+        if (duty.left > 0 && cycle - duty.start > BOUND) begin
+          fail($sformatf(
+               "output %0d: difference of cycle %0d not reported in %0d cycles",
+               j,
+               duty.start,
+               BOUND
+               ));
+        end else if (duty.left > 0) begin
           if (taken != 0 && taken_arrival == duty.arrival) duty.left -= taken;
           if (duty.left > 0) begin
             kept.push_back(duty);
@@ -326,6 +334,14 @@ module tb_rz_lc_report
           end
         end
       end
+
+      shadow_at_start[j] = -1;
+      if (!rep_tready || rep_resync || sched_resync) begin
+        count_duties[j].delete();
+        continue;
+      end
+      shadow_at_start[j] = shadow;
+      unreported_at_start[j] = unrep;
       if (arrival_owed || discard_owed) begin
         count_duty_t duty;
         duty.start   = cycle;
@@ -336,16 +352,6 @@ module tb_rz_lc_report
           kept.push_back(duty);
         end else begin
           count_duties_met++;
-        end
-      end
-      foreach (kept[k]) begin
-        if (cycle - kept[k].start == BOUND) begin
-          fail($sformatf(
-               "output %0d: difference of cycle %0d not reported in %0d cycles",
-               j,
-               kept[k].start,
-               BOUND
-               ));
         end
       end
       count_duties[j] = kept;
