@@ -839,9 +839,9 @@ module rz_lc_top_formal
   // ---------------------------------------------------------------------------
   // Report bound
   // ---------------------------------------------------------------------------
-  // The count obligation of output j of a cycle picked by track_i is
-  // followed. Accepted count reports of its kind lower it, and the start of
-  // every later cycle cuts it to the difference of its kind then standing. A
+  // The difference of output j at the start of a cycle picked by track_i is
+  // followed. It is reported once the accepted count reports of its kind add
+  // up to it, and it vanishes once U(j) - SH(j) is no longer of its sign. A
   // cycle with m_rep_tready_i low or rep_resync_i high ends the obligation.
   for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_report
     logic             arrival_owed;
@@ -853,8 +853,7 @@ module rz_lc_top_formal
     logic [  CNT_W:0] left_q;
     logic [AGE_W-1:0] age_q;
     logic [  CNT_W:0] start_left;
-    logic [  CNT_W:0] standing;
-    logic [  CNT_W:0] cut_left;
+    logic             vanished;
     logic             taken;
 
     assign arrival_owed = unreported[j] > shadow_q[j];
@@ -866,19 +865,17 @@ module rz_lc_top_formal
     assign start_left = arrival_owed ?
         {1'b0, unreported[j] - shadow_q[j]} - (arrival_taken ? report_count : '0) :
         {1'b0, shadow_q[j] - unreported[j]} - (discard_taken ? report_count : '0);
-    assign standing = (!arrival_q && discard_owed) ? {1'b0, shadow_q[j] - unreported[j]} :
-        (arrival_q && arrival_owed) ? {1'b0, unreported[j] - shadow_q[j]} : '0;
-    assign cut_left = (standing < left_q) ? standing : left_q;
+    assign vanished = arrival_q ? !arrival_owed : !discard_owed;
     assign taken = arrival_q ? arrival_taken : discard_taken;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !m_rep_tready_i || rep_resync_i) begin
         tracking_q <= 1'b0;
       end else if (tracking_q) begin
-        if ((cut_left == '0) || (taken && (report_count >= cut_left))) begin
+        if (vanished || (taken && (report_count >= left_q))) begin
           tracking_q <= 1'b0;
         end else begin
-          left_q <= cut_left - (taken ? report_count : '0);
+          left_q <= left_q - (taken ? report_count : '0);
           if (age_q <= AGE_W'(BOUND)) begin
             age_q <= age_q + 1'b1;
           end
@@ -895,7 +892,7 @@ module rz_lc_top_formal
       if (active) begin
         h_shadow : assert (shadow_q[j] == u_dut.u_report.shadow_q[j]);
         h_granted : assert (granted_q[j] == u_dut.u_report.pending_q[j]);
-        a_report_bound : assert (!tracking_q || (age_q <= AGE_W'(BOUND)) || (cut_left == '0));
+        a_report_bound : assert (!tracking_q || (age_q <= AGE_W'(BOUND)));
       end
     end
   end
