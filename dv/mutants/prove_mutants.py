@@ -22,7 +22,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_mutants import ROOT, apply_row, read_table  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-RUN_TIMEOUT_S = 3600
+# Guard against a hung tool only, far above the longest run
+RUN_TIMEOUT_S = 5400
 MODULE_RE = re.compile(r"^module\s+(\w+)", re.M)
 
 

@@ -27,7 +27,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 COPY_DIRS = ["rtl", "dv", "sw", "syn"]
-RUN_TIMEOUT_S = 1800
+# Guard against a hung row only, far above the build and run of any row
+RUN_TIMEOUT_S = 5400
 LIST_FILES = {"unit": "unit_tests.txt", "top": "top_tests.txt", "lc": "lc_tests.txt"}
 OUTCOME_FILE = "outcome"
 UNITS_FILE = os.path.join(ROOT, "dv/mutants/ci_units.txt")

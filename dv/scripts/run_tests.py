@@ -79,7 +79,9 @@ TOP_TB_F = "dv/tb/files.f"
 LC_BUILDS = ("small", "large", "formal")
 LC_TRACE_TB = "tb_rz_lc_top"
 LC_TRACE_CHECK = "dv/model/check_lc_trace.py"
-SIM_TIMEOUT_S = 1800
+# Guard against a hung simulator only, far above the longest run on a loaded
+# machine. The cycle watchdog of the testbench is the limit of a test.
+SIM_TIMEOUT_S = 5400
 
 # Testbench files are left uninstrumented by the configuration file
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
