@@ -166,23 +166,19 @@ lint-slang-lc-%:
 # The N x N loops of the large build exceed read_slang's default unroll limit
 SLANG_UNROLL := --unroll-limit 1000000
 
-# The large build needs about 16 GB and 15 minutes to elaborate, so CI
-# elaborates the small and formal builds, which hold every unit, and
-# elab-large runs before a release.
+# The scheduler's large build needs about 16 GB and 15 minutes to
+# elaborate, so CI elaborates the small and formal builds, which hold every
+# unit, and elab-large runs before a release.
 
 elab: $(ELAB_PARTS)
 	$(call verdicts,$(ELAB_PARTS))
 
 # Large builds of both blocks
-# The two parts run one after the other whatever the job count, because
-# each needs many gigabytes of its own.
 ELAB_LARGE_PARTS := elab-scheduler-large elab-lc-large
 
 .PHONY: elab-large elab-scheduler-large
 
-elab-large:
-	+@$(MAKE) --no-print-directory elab-scheduler-large
-	+@$(MAKE) --no-print-directory elab-lc-large
+elab-large: $(ELAB_LARGE_PARTS)
 	$(call verdicts,$(ELAB_LARGE_PARTS))
 
 elab-scheduler-large:
