@@ -8,9 +8,10 @@ register access, pause_o, irq_o and s_enq_tready_o value cycle by cycle.
 Reports are not predicted one by one, because the cycle in which a report
 rises is left to the implementation. Each count report is checked instead
 against the range that U(j) and SH(j) at the start of its rising cycle allow,
-each head report against the head stamps of the last five cycle starts, and
-every report against the scheduler's own count, the discard timing rule, the
-report bound and the resynchronization rules.
+each head report against the head stamps of the last five cycle starts and
+the head reports owed, and every report against the scheduler's own count,
+the discard timing rule, the report and head bounds and the resynchronization
+rules.
 
 Where the specification leaves a point open, the model reads it as follows.
 
@@ -21,9 +22,14 @@ Where the specification leaves a point open, the model reads it as follows.
 * The scheduler's own count is lowered by a grant in the cycle before the
   GRANT line, and its stale-grant margin counts the grants from the report's
   rising cycle to the cycle before its acceptance.
-* An owed head report must have been sent by the end of the trace when the
-  trace ends with tready high, resync low and U(j) = SH(j), and it was owed
-  for more than twice the report bound.
+* A count obligation is met, or vanishes, in time when the report or the
+  change that does it is made in the last cycle of the bound. A head
+  obligation dropped at an output that is empty at the start of the cycle
+  after the bound is dropped in time.
+* The bounds run while m_rep_tready_i is high and rep_resync_i is low, and an
+  obligation that stands when they start to run is timed from that cycle.
+* A head report is taken as built from the latest cycle of its window whose
+  head stamp it carries, and sends only the reports owed at its rising cycle.
 """
 
 import heapq
@@ -162,6 +168,7 @@ class Params:
         self.addr_w = (cells - 1).bit_length()
         self.cnt_mask = (1 << (self.addr_w + 1)) - 1
         self.report_bound = 2 * n_outputs + 8
+        self.head_bound = 2 * n_outputs + 16
 
     def __repr__(self):
         return (f"N_OUTPUTS {self.n_outputs}, N_CLASSES {self.n_classes}, "
@@ -270,6 +277,18 @@ def report_fields(data):
 
 
 Mismatch = namedtuple("Mismatch", "cycle kind text")
+
+
+class HeadOwed:
+    def __init__(self, owed, state, rise):
+        self.owed = owed
+        self.state = state
+        self.rise = rise
+        self.live = True
+        self.late = False
+
+    def __lt__(self, other):
+        return self.owed < other.owed
 Open = namedtuple("Open", "rise data")
 
 
@@ -319,6 +338,7 @@ class Model:
         self.checked = defaultdict(int)
         self.responses = []
         self.descriptors = []
+        self.figures = {"count latency max": 0, "head latency max": 0, "head reports": 0}
         self._reset_state()
 
     def _mismatch(self, cycle, kind, text):
@@ -384,11 +404,11 @@ class Model:
         self.sched = [0] * p.n_outputs
         self.open_report = None
         self.last_accept = None
-        self.waiting = {}
         self.head_owed = {}
-        # owed head reports that the block may clear, because the output was
-        # empty since they were owed
-        self.head_optional = set()
+        self.head_owed_last = {}
+        self.head_rise_last = {}
+        self.commit_last = {}
+        self.nonempty_start = ()
         self.resync_owed = None
         self.resync_done = False
         self.resync_open = False
@@ -399,6 +419,9 @@ class Model:
         self.touched = set()
         self.head_changed = set()
         self.bound_live = False
+        self.count_sum = {}
+        self.count_sign = {}
+        self.count_owed = {}
         self.deadlines = []
         self.head_log = {}
 
@@ -717,6 +740,7 @@ class Model:
             if self.opens_settle(event.args[0]):
                 self.settle_until = t + CFG_SETTLE
         settling = t <= self.settle_until
+        self._bound_start(t, levels)
 
         # level outputs of this cycle
         tready = int(enq_phase and not settling)
@@ -744,6 +768,8 @@ class Model:
             j = report_fields(event.args[0])[2]
             if j < p.n_outputs:
                 self.start_values[j] = (self.u_of(j), self.sh[j])
+        if any(report_fields(event.args[0])[0] == KIND_RESYNC for event in kinds["REP"]):
+            self.nonempty_start = [j for j in range(p.n_outputs) if self.q_out[j]]
 
         if self.flush_busy and self.flush_counts is None:
             j = self.flush_output
@@ -922,10 +948,9 @@ class Model:
         self.deq_out[t + 1] = (addr, j, c, source, stamp, int(kind == "flush"))
         if kind == "flush":
             self.flush_cycles[j].append(t)
-        if j in self.head_optional:
-            self.head_optional.discard(j)
-            self.head_owed[j] = t + 1
-        self.head_owed.setdefault(j, t + 1)
+        self.commit_last[j] = t
+        if self.q_out[j]:
+            self._owe_head(j, HeadOwed(t + 2, t + 1, 0))
 
     def _compare_response(self, t, predicted, seen):
         if predicted is not None:
@@ -996,39 +1021,128 @@ class Model:
             j, count = self.pending_arrival
             self.sched[j] = min(self.sched[j] + count, REP_COUNT_MAX)
 
-        # report bound, on the outputs whose U or SH changed
-        bound_live = bool(levels["RTREADY"] and not resync)
-        if bound_live != self.bound_live:
-            self.bound_live = bound_live
-            self.waiting.clear()
-            self.deadlines.clear()
-            self.touched = set(range(p.n_outputs)) if bound_live else set()
-        for j in self.touched if bound_live else ():
-            if self.u_of(j) == self.sh[j]:
-                self.waiting.pop(j, None)
-            elif j not in self.waiting:
-                self._wait(j, t + 1)
+        # head reports dropped at an empty output
+        for j in self.head_changed:
+            if not self.q_out[j] and j in self.head_owed:
+                self._drop_head(t, j)
+
+        # report bounds, count obligations on the outputs whose U or SH changed
+        if self.bound_live:
+            for j in self.touched:
+                self._count_update(t, j)
+            while self.deadlines and self.deadlines[0][0] <= t:
+                _, kind, j, item = heapq.heappop(self.deadlines)
+                if kind == "count":
+                    self._count_deadline(t, j, item)
+                elif item.live and not item.late:
+                    item.late = True
+                    self._mismatch(t, "REP", f"head report for output {j} owed from cycle "
+                                             f"{item.owed} not sent by cycle {t}")
         self.touched.clear()
-        while self.deadlines and self.deadlines[0][0] < t + 1:
-            _, j, since = heapq.heappop(self.deadlines)
-            if self.waiting.get(j) == since:
-                self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]} "
-                                         f"differ since cycle {since} with no report")
-                self._wait(j, t + 1)
 
         # head stamps for the start of the next cycle
         for j in self.head_changed:
-            if not self.q_out[j] and j in self.head_owed:
-                self.head_optional.add(j)
             log = self.head_log.setdefault(j, [])
             log.append((t + 1, self._head_values(j)))
             while len(log) > 1 and log[1][0] <= t - 3:
                 log.pop(0)
         self.head_changed.clear()
 
-    def _wait(self, j, since):
-        self.waiting[j] = since
-        heapq.heappush(self.deadlines, (since + self.p.report_bound, j, since))
+    # -------------------------------------------------------------------------
+    # Report bounds
+    # -------------------------------------------------------------------------
+    # A count obligation [c, target] of output j stands for the difference
+    # D = U - SH at the start of cycle c, and is met once the counts of its
+    # kind accepted for j reach target, which is their sum before c plus |D|.
+    # Only a cycle whose target exceeds the newest one is kept, because an
+    # older obligation with a higher target is due first.
+
+    def _bound_start(self, t, levels):
+        live = bool(levels["RTREADY"] and not levels["RESYNC"])
+        if live == self.bound_live:
+            return
+        self.bound_live = live
+        self.count_sum.clear()
+        self.count_sign.clear()
+        self.count_owed.clear()
+        self.deadlines.clear()
+        if not live:
+            return
+        for j in range(self.p.n_outputs):
+            self._count_update(t - 1, j)
+        for j, owed in self.head_owed.items():
+            for item in owed:
+                self._head_deadline(j, item, max(item.owed, t))
+
+    def _count_update(self, t, j):
+        d = self.u_of(j) - self.sh[j]
+        sign = (d > 0) - (d < 0)
+        owed = self.count_owed.setdefault(j, deque())
+        reported = self.count_sum.setdefault(j, [0, 0])[self.count_sign.get(j, 0) < 0]
+        while owed and owed[0][1] <= reported:
+            self.figures["count latency max"] = max(self.figures["count latency max"],
+                                                    t - owed[0][0])
+            owed.popleft()
+        if sign != self.count_sign.get(j, 0):
+            owed.clear()
+            self.count_sign[j] = sign
+        if not sign:
+            return
+        target = self.count_sum[j][sign < 0] + abs(d)
+        if not owed or target > owed[-1][1]:
+            owed.append([t + 1, target])
+            heapq.heappush(self.deadlines, (t + 1 + self.p.report_bound, "count", j, t + 1))
+
+    def _count_deadline(self, t, j, since):
+        owed = self.count_owed.get(j)
+        if not owed or owed[0][0] > since:
+            return
+        self._mismatch(t, "REP", f"output {j}: U {self.u_of(j)} and SH {self.sh[j]}, the "
+                                 f"difference of cycle {since} with no report by cycle {t}")
+        while owed and owed[0][0] <= since:
+            owed.popleft()
+
+    # A head obligation is owed from cycle owed, and only a report rising from
+    # then on sends it. A dequeue's is sent by a report built from the start of
+    # cycle state or later, a resync's by any report rising in cycle rise or
+    # later. The cycle from which a report was built is taken as the latest
+    # cycle of its window whose head stamp it carries.
+
+    def _owe_head(self, j, item):
+        self.head_owed.setdefault(j, []).append(item)
+        if self.bound_live:
+            self._head_deadline(j, item, item.owed)
+
+    def _head_deadline(self, j, item, since):
+        heapq.heappush(self.deadlines, (since + self.p.head_bound, "head", j, item))
+
+    def _drop_head(self, t, j):
+        for item in self.head_owed.pop(j):
+            item.live = False
+            if item.owed <= t:
+                self.head_owed_last[j] = t
+
+    def _send_head(self, t, j, built):
+        owed = self.head_owed.get(j, [])
+        for item in list(owed):
+            if item.owed <= t and t >= item.rise and built >= item.state:
+                item.live = False
+                owed.remove(item)
+                self.head_owed_last[j] = t
+                self.figures["head reports"] += 1
+                self.figures["head latency max"] = max(self.figures["head latency max"],
+                                                       t - item.owed)
+        if not owed:
+            self.head_owed.pop(j, None)
+
+    def _head_allowed(self, j, t):
+        if any(item.owed <= t for item in self.head_owed.get(j, ())):
+            return True
+        if self.head_owed_last.get(j, -10) >= t - 4:
+            return True
+        # one further report after one whose state may miss a commit
+        return j in self.head_rise_last and \
+            self.commit_last.get(j, -10) >= self.head_rise_last[j] - 4
 
     def _head_values(self, j):
         stamps = self.head_stamps(j)
@@ -1040,15 +1154,15 @@ class Model:
         return set(stamps)
 
     def _head_window(self, j, t):
-        """Head values at the start of each cycle from t - 4 to t."""
+        """(cycle, head values) at the start of each cycle from t - 4 to t."""
         window = []
-        for start, values in reversed(self.head_log.get(j, ())):
-            if start <= t:
-                window.append(values)
-                if start <= t - 4:
-                    break
-        else:
-            window.append(None)
+        log = self.head_log.get(j, ())
+        for s in range(t - 4, t + 1):
+            values = None
+            for start, logged in log:
+                if start <= s:
+                    values = logged
+            window.append((s, values))
         return window
 
     def _check_rise(self, t, data):
@@ -1074,20 +1188,25 @@ class Model:
         if self.resync_owed is not None and self.resync_owed < t:
             self._mismatch(t, "REP", f"report {data:#x} rises while resynchronization is owed")
         if kind == KIND_HEAD:
-            owed = self.head_owed.get(port)
-            if owed is None or owed > t:
+            if not self._head_allowed(port, t):
                 self._mismatch(t, "REP", f"head report for output {port} that is not owed")
-            self.head_owed.pop(port, None)
-            self.head_optional.discard(port)
+            u, sh = self.start_values[port]
+            if not sh and u:
+                self._mismatch(t, "REP", f"head report for output {port} rises while SH is 0 "
+                                         f"and U is {u}")
+            self.head_rise_last[port] = t
             window = self._head_window(port, t)
-            if all(values is None for values in window):
+            if all(values is None for _, values in window):
                 self._mismatch(t, "REP", f"head report for output {port}, empty from "
                                          f"cycle {t - 4} to {t}")
                 return
-            if not any(values is not None and value in values for values in window):
-                oldest = sorted(min(values) for values in window if values is not None)
+            built = [s for s, values in window if values is not None and value in values]
+            if not built:
+                oldest = sorted(min(values) for _, values in window if values is not None)
                 self._mismatch(t, "REP", f"head report for output {port} stamp {value}, "
                                          f"model {oldest} from cycle {t - 4} to {t}")
+                return
+            self._send_head(t, port, built[-1])
             return
 
         # count range of the start of the rising cycle
@@ -1122,14 +1241,15 @@ class Model:
             self.touched.update(range(p.n_outputs))
             self.resync_done = True
             self.resync_open = False
-            for k in range(p.n_outputs):
-                if self.q_out[k]:
-                    self.head_owed[k] = t
+            for k in self.nonempty_start:
+                self._owe_head(k, HeadOwed(t + 1, -1, t + 1))
             return
         if j >= p.n_outputs or kind == KIND_HEAD:
             return
         count = value & REP_COUNT_MAX
         self.touched.add(j)
+        if self.bound_live:
+            self.count_sum.setdefault(j, [0, 0])[kind == KIND_DISCARD] += count
         if kind == KIND_ARRIVAL:
             self.sh[j] = min(self.sh[j] + count, REP_COUNT_MAX)
             if not levels["RESYNC"]:
@@ -1149,17 +1269,9 @@ class Model:
                 self.sched[j] = max(self.sched[j] - count, 0)
         self.grant_cycles[j] = [g for g in self.grant_cycles[j] if g >= t - 1]
         self.flush_cycles[j] = [f for f in self.flush_cycles[j] if f >= t - 1]
-        if j in self.waiting:
-            self._wait(j, t + 1)
 
     def _finish(self, end, levels):
         if self.open_report is not None and levels["RTREADY"]:
             self._mismatch(end, "REP", f"report {self.open_report.data:#x} still waits at END")
         for cycle in sorted(self.deq_out):
             self._mismatch(cycle, "DEQ", f"descriptor {self.deq_out[cycle]} after END")
-        quiet = levels["RTREADY"] and not levels["RESYNC"]
-        for j, owed in sorted(self.head_owed.items()):
-            if quiet and j not in self.head_optional and self.u_of(j) == self.sh[j] \
-                    and end - owed > 2 * self.p.report_bound:
-                self._mismatch(end, "REP", f"head report for output {j} owed since {owed} "
-                                           "never sent")
