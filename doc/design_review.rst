@@ -446,8 +446,9 @@ listed in the following table with the test that covers each. Section numbers
 refer to the Line-Card VOQ Manager Interface Specification.
 
 Rows from M1 on are faults found while the manager was integrated with its
-testbenches, its proofs and the scheduler. They had no separate review, and
-severity is rated as in section 2.
+testbenches, its proofs and the scheduler. Rows from C1 on come from a code
+review of the landed RTL, tests and proofs, and from the runs that followed
+it. None had a separate review, and severity is rated as in section 2.
 
 .. list-table::
    :header-rows: 1
@@ -602,3 +603,85 @@ severity is rated as in section 2.
        keeps the bound of section 7.5 for every cycle of difference.
      - Every top test, the report unit tests and both system tests, which
        bind the checker
+   * - C1
+     - Synthesis of the large build. The 8,192 ownership bits of
+       rz_lc_buffer sat in flip-flops, each written through two address
+       compares and read through an 8,192-to-1 multiplexer in the release
+       check, and mapping the unit had not finished after two hours.
+     - High, the large build could not be synthesized
+     - The ownership bits are in a two-port register file (rz_lc_regfile,
+       one fakeregfile_128x64 in the large build) with a valid flip-flop per
+       word cleared by reset. A dequeue sets its bit by a masked write in the
+       cycle after it, the release check reads its word one cycle ahead and
+       takes the set of the cycle before by forwarding, and every check
+       writes its clear. The timing of section 6.1 is unchanged.
+     - Unit tests buffer_hazards, buffer_words and buffer_all in the small
+       and formal builds; assertions of rz_lc_buffer_checker and
+       rz_lc_regfile_checker; proof lc_top.cells
+   * - C2
+     - A flush of a deep output, or grants every second cycle. The report
+       unit sent a head report for the output only when its dequeues paused,
+       and a head report rising in the cycle of a dequeue commit stood for
+       that commit with the stamp of the cell it removed, so the scheduler's
+       oldest-age weights and urgent flags read a stale stamp for as long as
+       the dequeues went on.
+     - High, the scheduler's age weights had no bound on their staleness
+     - Head reports are owed until one built from a state after the commit
+       is sent, and are bounded by HEAD_BOUND = 2 x N_OUTPUTS + 16 (sections
+       7.4 and 7.5). A visit sends the count and the head report of its
+       output together, and the count multiplexer moved ahead of the compute
+       stage.
+     - lc top tests head_flush_deep and head_grant_fastest with the
+       scheduler model's stamp check; report unit tests report_flood and
+       report_focus_flush; a_head_reported_in_bound
+   * - C3
+     - A difference of three cells reported as 1 and then 1 under steady
+       arrivals. The reference model and the report unit's assertion
+       restarted an output's wait at every count report, so an old
+       difference could stand past REPORT_BOUND with no check failing.
+     - Medium, checker
+     - The model and both checkers keep one obligation per cycle of
+       difference, lowered by the reports of its kind (section 7.5).
+     - Model tests of dv/model; the report unit tests; fails on mutant row
+       51
+   * - C4
+     - Mutant row 51 (a stamp refresh condition in rz_lc_report) survived
+       every test, because the delay it caused stayed within the count
+       bound.
+     - Low, test gap
+     - After the change of row C2 the mutant halves the report rate under
+       load, and the count bound fails on it. The row runs report_flood,
+       and the report unit's five rows joined CI.
+     - Unit test report_flood; make mutants
+   * - C5
+     - Flush steps of output 0 in cycles 8, 10 and 16 and new cells in 11
+       and 17, with three cells unreported at cycle 8. Section 7.5 asked for
+       reports adding up to the full difference of cycle 8, while the
+       design correctly reports the difference still standing, so the
+       42-cycle formal run failed in step 21 on legal behaviour.
+     - Medium, specification
+     - An obligation is cut at the start of every cycle to the difference
+       of its kind standing then (section 7.5). The model, both checkers,
+       the report unit testbench and the system occupancy model follow it.
+     - Model tests of the cut; every lc top test and the system tests. The
+       formal run lc_top.report_turnover still checks the earlier rule and
+       is a known issue
+   * - C6
+     - Cell conservation, one state per address, FIFO order and the group
+       counts held only to 20 cycles from reset, within which at most one
+       released address is allocated again.
+     - Medium, verification gap
+     - Auxiliary invariants over the queue table, link RAM, free list,
+       release FIFO, ownership register file and admission pipeline close
+       the proofs by k-induction, and the design invariants among them are
+       assertions of rz_lc_top_checker.
+     - Proofs lc_top.cells and lc_top.counts; cover lc_top.turnover
+   * - C7
+     - The system test used managers of 64 cells and 2 classes and had no
+       flush, manager reset or fabric stall.
+     - Medium, verification gap
+     - Managers of the small build's classes, sources and cells, and tests
+       of a flush under traffic, a reset of one manager alone and late
+       fabric acknowledgments.
+     - Unit tests system_flush, system_manager_reset, system_ack_stall and
+       system_ack_stall_async

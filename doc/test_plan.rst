@@ -356,9 +356,9 @@ reported.
 
 The line-card VOQ manager (rz_lc_top) is simulated in Verilator and proved
 with SymbiYosys. Every simulation of the manager, unit, top and system alike,
-compiles its seven checkers (rz_lc_admit, rz_lc_buffer, rz_lc_queue,
-rz_lc_dequeue, rz_lc_report, rz_lc_regs and rz_lc_top) with their assertions
-on, bound to every unit that it instantiates. Its tests are listed in lc_tests.txt and run under make test on the small
+compiles its eight checkers (rz_lc_admit, rz_lc_buffer, rz_lc_regfile,
+rz_lc_queue, rz_lc_dequeue, rz_lc_report, rz_lc_regs and rz_lc_top) with
+their assertions on, bound to every unit that it instantiates. Its tests are listed in lc_tests.txt and run under make test on the small
 build (16 outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2,
 2, 2 and 8). Every test runs on a fixed seed with a readable name. Section
 numbers in this section refer to the Line-Card VOQ Manager Interface
@@ -392,16 +392,23 @@ report is checked against the range of section 7.3 from U(j) and SH(j) at
 the start of its rising cycle, and each head report against the head stamps
 of the five cycle starts up to its rise (section 7.4). Every report is also
 checked against the scheduler's count, the discard timing of section 7.3, the
-report bound of section 7.5 and the resync rules of section 7.6. A top test
-passes only when both the simulation and the trace check pass. The unit
+count and head bounds of section 7.5 and the resync rules of section 7.6.
+The scheduler model keeps the head stamp that the scheduler would hold for
+every output and fails a stamp that names a cell gone for longer than
+HEAD_BOUND + 2 cycles while the output stayed nonempty. A top test passes
+only when both the simulation and the trace check pass. The unit
 testbenches and the system tests have no trace check.
 
-The system tests system_greedy and system_async (unit_tests.txt) connect the
-scheduler at N = 4 to four managers of 2 classes, 2 sources and 64 cells,
-with line-card and fabric models, and reset both blocks together. Each runs
+The system tests (unit_tests.txt) connect the scheduler at N = 4 to four
+managers of 4 outputs with the small build's 8 classes, 4 sources and 1024
+cells, with line-card and fabric models. system_greedy and system_async run
 8000 slots of uniform load 0.8, 4000 slots of incast at load 1.2 to one
-output and 8000 slots of load 1.1 with a 30 % hotspot, then drains. The
-manager build of these tests is none of the three builds of section 1.1.
+output and 8000 slots of load 1.1 with a 30 % hotspot, then drain. The
+line-card model checks every descriptor 4 or 5 cycles after its grant, tells
+each grant without a descriptor as unexpected or stale from the
+specification, rebuilds the flush set of every FLUSH write and checks the
+allocation order. The occupancy model checks the count bound per cycle and
+every error counter of both blocks at the end.
 
 6.2 Tests
 ---------
@@ -460,6 +467,17 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
      - Load of 30 % on every output, then 100 % on half of them, with tready
        always high. The longest time from a count change to its report
        (section 7.5)
+   * - head_flush_deep
+     - Small, amber_fox
+     - 400 cells of one class on output 3 flushed whole while outputs 4 to 15
+       are granted and fed. Every owed head report sent with a current stamp
+       within HEAD_BOUND, the scheduler model's stamp check, and FLUSHED of
+       400 (sections 7.4 and 7.5)
+   * - head_grant_fastest
+     - Small, amber_fox
+     - A backlog of 300 cells on output 5, then a grant every second cycle
+       with arrivals as fast for 6000 cycles. Head reports within HEAD_BOUND
+       under back-to-back dequeues and at least 2992 cells dequeued
    * - reservation_lowered
      - Small, amber_fox
      - MIN of every class and the shared pool lowered under full load with
@@ -551,6 +569,17 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
    * - report_backpressure
      - Small, amber
      - Unit rz_lc_report with tready low 70 % of the time
+   * - report_flood
+     - Small, amber
+     - Unit rz_lc_report with enqueues and flush steps on every output and
+       tready always high, so that count and head obligations stand on every
+       output at once. The count bound with one obligation per cycle and the
+       head bound of section 7.5
+   * - report_focus_flush
+     - Small, amber
+     - Unit rz_lc_report with back-to-back flush steps of one deep output
+       beside light traffic. Head reports within HEAD_BOUND while discard
+       reports are owed after every step
    * - admit_unit
      - Small, admit_mix. Formal, lossless_squeeze
      - Unit rz_lc_admit against a cycle model of section 4 with random class
@@ -559,8 +588,18 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
    * - buffer_all
      - Small, first_light and river_bend. Formal, first_light
      - Unit rz_lc_buffer: allocation order, a full drain, release checks that
-       meet the dequeue of their address, a starved free list, a random mix
-       and reset
+       meet the dequeue of their address, a starved free list, a random mix,
+       reset, and the cases of buffer_hazards
+   * - buffer_hazards
+     - Small and formal, close_calls
+     - Unit rz_lc_buffer, ownership register file: a set and a check on one
+       word in consecutive cycles, a release of the address dequeued in the
+       cycle before, back-to-back duplicate releases, releases of addresses
+       never allocated or held across a reset (section 6.1)
+   * - buffer_words
+     - Small and formal, every_word
+     - Unit rz_lc_buffer: every address set, checked and freed twice, so that
+       every word of the register file is used
    * - regs_all
      - Small and formal, first_light
      - Unit rz_lc_regs: reset values, unmapped addresses, every register
@@ -570,11 +609,33 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
    * - system_greedy, system_async
      - N = 4 with four managers, copper_tide and slate_harbor
      - Scheduler in greedy or asynchronous mode with four managers. Every
-       admitted cell delivered in order within its queue, each descriptor at
-       most 5 cycles after its grant and in its slot, count reports within
+       admitted cell delivered in order within its queue, each descriptor 4
+       or 5 cycles after its grant and in its slot, count reports within
        the range of section 7.3, no discard beyond the scheduler's count, no
        error in either block, every cell free at the end, at least one
        pause_o rise and one lossy drop
+   * - system_flush
+     - N = 4 with four managers, amber_sluice
+     - A one-queue flush and then a whole-output flush on each card in turn
+       under incast, then four whole-output flushes under uniform load. Only
+       cells queued at the write are flushed, lowest class first and in
+       queue order, cells arriving after it are delivered, FLUSH_BUSY,
+       FLUSHED, STALE_GRANTS and FREE_CELLS follow the model, and the
+       scheduler sees the discard reports with no error
+   * - system_manager_reset
+     - N = 4 with four managers, quiet_ember
+     - One manager alone reset for 5 cycles at load 0.8 and set up again.
+       rep_resync_o never rises, every count left at the scheduler comes back
+       as exactly one unexpected grant with no descriptor, each address held
+       at the reset gives one release error, the other three cards are
+       unaffected, and cells admitted after the reset are delivered in order
+       (section 9)
+   * - system_ack_stall, system_ack_stall_async
+     - N = 4 with four managers, heron_drift and cinder_ford
+     - Six bursts of fabric acknowledgments 2 to 9 slots late with a guard
+       of 3, in greedy and asynchronous mode. No cell lost or duplicated,
+       LATE_ACKS equal to the fabric model's count, and every other scheduler
+       error 0
 
 6.3 Targets
 -----------
@@ -623,7 +684,7 @@ check that measures it in make test, or with the target that would.
        and every address released once
      - The datapath model and the trace check of every top test,
        a_cells_conserved and a_fifo_order of rz_lc_top_checker, the
-       delivery order of the system tests, and lc_top.cells to 20 cycles
+       delivery order of the system tests, and the proof lc_top.cells
 
 6.4 Cover Points
 ----------------
@@ -663,62 +724,59 @@ c_buffer_full              rz_lc_top       FREE is 0
 ----------
 
 The manager's SymbiYosys runs work on rz_lc_top whole at the formal build,
-through its ports only, and are run by make formal. They are listed in the
+through its ports, and are run by make formal. They are listed in the
 following table. A bounded run holds for every trace of its length from reset
-and proves nothing beyond it. The harness, its cell model and its assumptions
-are described in the Formal Proofs notes, section 7.
+and proves nothing beyond it. The proofs by k-induction rest on auxiliary
+invariants of the harness over the queue table, link RAM, free list, release
+FIFO, ownership register file and admission pipeline, each proved with them.
+The harness, its cell model, its cut points and its assumptions are described
+in the Formal Proofs notes, section 7.
 
-=============  =======================================================  ==============  =====
-Run            Property                                                 Mode            Depth
-=============  =======================================================  ==============  =====
-lc_top.cells   Cell conservation, the free structure, ownership bits    Bounded, BMC    20
-               and FIFO order within each queue
-lc_top.counts  Group counts equal queued cells, SH_USED, and the        Bounded, BMC    20
-               limits MIN, HEADROOM and SHARED_SIZE while unchanged
-lc_top.pause   pause_o follows HRC outside the settle window and keeps  k-induction     2
-               its value through it
-lc_top.report  The report bound of section 7.5                          Bounded, BMC    20
-=============  =======================================================  ==============  =====
+======================  ======================================================  =============  =====
+Run                     Property                                                Mode           Depth
+======================  ======================================================  =============  =====
+lc_top.cells            Cell conservation, the free structure, ownership bits   k-induction    1
+                        and FIFO order within each queue
+lc_top.counts           Group counts equal queued cells, SH_USED, and the       k-induction    1
+                        limits MIN, HEADROOM and SHARED_SIZE while unchanged
+lc_top.pause            pause_o follows HRC outside the settle window and       k-induction    2
+                        keeps its value through it
+lc_top.report           The count bound of section 7.5, in a stricter form      Bounded, BMC   20
+lc_top.turnover         Cover: every address allocated, dequeued and freed by   Cover          42
+                        its release check twice
+lc_top.report_turnover  As lc_top.report, to the length of the cover trace      Bounded, BMC   42
+======================  ======================================================  =============  =====
 
-lc_top.report failed at cycle 17 on the fault of design review row M5, and
-passes to its depth of 20 cycles after the fix.
+lc_top.report_turnover is a known issue. It fails in step 21 on a trace that
+the corrected section 7.5 allows, because the harness checks the earlier
+form of the rule, and a harness with the corrected rule did not finish
+within the run's limit (Formal Proofs notes, section 7.6).
 
 6.6 Limits
 ----------
 
 The following points of the manager are not verified.
 
-* No test simulates the large build. The small and formal builds are
-  simulated, and the system tests use managers of 4 outputs, 2 classes and
-  64 cells.
-* Cell conservation, FIFO order and the group counts are proved only to 20
-  cycles from reset. Within 20 cycles at most one released address is
-  allocated again, so the path of released addresses through the free-list
-  RAM is checked by rz_lc_top_checker in simulation only. Only lc_top.pause is
-  a full proof.
-* The report bound is proved only to 20 cycles (section 6.5). In
-  simulation, a_count_reported_in_bound of rz_lc_report_checker and the trace
-  check restart an output's wait at each accepted count report for it, so
-  they bound the time between count reports while a difference lasts.
-  a_report_bound of rz_lc_top_checker keeps one obligation for each cycle of
-  difference, as section 7.5 states the bound.
-* No timing figure is given. make synth-lc and make pnr-lc exist, and no
-  result of either is recorded in this plan.
-* No coverage figure of the manager is recorded in this plan.
+* The count bound is checked by a bounded run only, to 20 cycles, and the
+  42-cycle run checks an earlier, stricter form of it (section 6.5). In
+  simulation the trace check, a_count_reported_in_bound of
+  rz_lc_report_checker and a_report_bound of rz_lc_top_checker keep one
+  obligation for each cycle of difference, cut to the difference standing,
+  as section 7.5 states the bound.
+* The head bound of section 7.5 is not in the formal harness. It is checked
+  in simulation by the trace check, the scheduler model's stamp check and
+  a_head_reported_in_bound.
+* The proofs use free values for the configuration, the flush command, the
+  grant push and the admission tests where the Formal Proofs notes say so,
+  and they read the ownership view of rz_lc_buffer, which exists only
+  without the ASAP7 macros. No simulation runs the macro build of the
+  register file.
+* The large build is simulated only by the long runs of make test-long.
 * The dequeue rate on a random mix is measured and not checked.
-* Head reports have no bound (section 7.5). The trace check fails a head
-  report that was never sent only when it was owed for more than twice the
-  report bound at the end of a quiet trace.
-* A head report that rises in the cycle of a dequeue commit of its output
-  stands for that commit, and the commit owes no further head report. Its
-  stamps are read before the commit, so it can carry the stamp of the cell
-  that the commit removes, and the scheduler then keeps that stamp until the
-  next dequeue of the output. This was found by reading the report unit. The
-  stamp window of section 7.4 allows the value, and no test or check fails
-  on it.
-* Of the manager's 30 mutant rows (31 to 60), 29 are killed. Row 51, in the
-  report unit, survives every test of the manager: it delays reports after
-  backpressure by a few cycles, and section 7.5 leaves that timing open, so
-  no check based on the specification fails on it. The report unit's rows
-  therefore do not run in CI yet, and the other five units' rows do
-  (dv/mutants/ci_units.txt).
+* The system testbench's occupancy model may flag a late count obligation
+  one cycle after its deadline. This was found by reading it and is not
+  confirmed by a run.
+* The manager's mutant rows are 31 to 36, 38 and 40 to 62. Rows 37 and 39
+  left the table when the ownership flip-flops that they named were replaced
+  by the register file, and rows 61 and 62 were drawn from rz_lc_buffer and
+  rz_lc_regfile in their place. Every row runs in CI.

@@ -107,10 +107,12 @@ run.
 | make ci | lint, elab, test, coverage, formal and mutants |
 | make test-long | Large-build unit runs and the N = 64 top tests flag_deadline and window_full, kept out of CI for their build time |
 | make synth | Whole-design timing of the scheduler's large build: each unit synthesized on its own, a Liberty timing model written of each, and the top timed at the slow corner with the models in place of the units (make synth-units: each unit's own report) |
-| make synth-lc | OpenROAD flow synthesis and timing of the line-card manager's large build, with its RAM macros |
+| make synth-lc | OpenROAD flow synthesis and timing of the line-card manager's large build whole, with its RAM macros |
+| make synth-lc-units, make synth-lc-top | Each unit of the manager's large build synthesized and timed on its own, and the top timed at the slow corner over Liberty timing models of the units |
 | make pnr-lc | Layout of the line-card manager's small build at both corners |
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
+| make gate-lc | The same for the manager, on the small-build netlist of make pnr-lc, with simulation models of its RAM macros |
 
 On eight job slots a clean clone took 41 minutes on a shared machine. Under
 two job slots (taskset -c 0,1) on a clean clone of commit 4580b47 with an
@@ -251,7 +253,7 @@ lists.
  s_enq_* ──► rz_lc_admit ── admitted cell ──► rz_lc_queue ◄── dequeue ── rz_lc_dequeue ◄── grant_* (via rz_lc_report)
  m_enq_rsp_* ◄──┘ │  pause_o    ▲ departures    │ link RAM (rz_lc_ram)        │ m_deq_* descriptors
                   │             └───────────────┼─────────────────────────────┤
- s_rel_* ──► rz_lc_buffer (free list RAM, ownership) ◄── dequeued addresses ───┘
+ s_rel_* ──► rz_lc_buffer (free list RAM, ownership register file) ◄── dequeued addresses
                                                  │ queue counts, head stamps
                                                  └──► rz_lc_report ──► m_rep_* (scheduler report format), rep_resync_i
  APB4 ──► rz_lc_regs ── class table, thresholds, flush command, phase ──► every unit; events ──► counters, errors, irq_o
@@ -271,11 +273,15 @@ The manager provides the following features.
   of an output, a flush engine for one queue or one output whose counts are
   lowered by grants, and descriptors 4 or 5 cycles after their grant.
 - Free list of a bump counter and a FIFO in a one-port RAM with prefetch, a
-  release channel with one ownership bit per cell, and release errors.
+  release channel with release errors, and one ownership bit per cell in a
+  two-port register file (rz_lc_regfile, one fakeregfile_128x64 macro in the
+  large build), read for the release check one cycle ahead with the set of
+  the cycle before forwarded.
 - Reports in the scheduler's format from a shadow of the scheduler's count and
-  the pending grants, with the discard timing rule at the serve, head reports
-  with the oldest head stamp, round-robin selection within a bound of
-  2 x N_OUTPUTS + 8 cycles, and resynchronization.
+  the pending grants, with the discard timing rule at the serve, count
+  reports within 2 x N_OUTPUTS + 8 cycles, head reports with the oldest head
+  stamp within 2 x N_OUTPUTS + 16 cycles also under back-to-back dequeues,
+  round-robin selection, and resynchronization.
 - APB4 registers with the class table, a reservation check on every write,
   counters, sticky errors and an interrupt. The C header `sw/rz_lc_regs.h` is
   checked against the register package.
@@ -288,12 +294,50 @@ simulation figure comes from the small build.
 | Enqueues, one queue and a random mix (target one every second cycle) | make test (lc throughput) | 1.0000 of one every second cycle, both |
 | Dequeues at the fastest grant rate, one queue (target one every second cycle) | make test (lc throughput) | 1.0000 of one every second cycle |
 | Grant to descriptor (target at most 6 cycles) | make test (lc throughput) | Worst 5 cycles |
-| Count change to report, tready high (target 2 x N_OUTPUTS + 8 = 40 cycles) | make test (lc report_bound) | Worst 9 cycles over 1,926 changes |
+| Count change to report, tready high (target 2 x N_OUTPUTS + 8 = 40 cycles) | make test (lc report_bound) | Worst 10 cycles over 1,919 changes, one obligation per cycle of difference |
+| Count and head reports under load on every output, tready high (bounds 40 and 48 cycles) | make test (lc report_flood, report unit) | Worst 24 cycles for a count and 23 for a head report |
+| Head report under back-to-back dequeues (HEAD_BOUND = 2 x N_OUTPUTS + 16 = 48 cycles) | make test (lc head_flush_deep, head_grant_fastest) | Worst 10 cycles during a flush of 400 cells, 7 cycles with a grant every second cycle for 6,000 cycles; every stamp the scheduler model held was within the bound |
 | Lossless drops, every source sending to one output, HEADROOM sized for the pause response (target none) | make test (lc lossless_no_drop at response delays of 2, 16 and 64 cycles) | None at each delay (HEADROOM 9, 16 and 40) |
 | One congested lossy priority group settles within one cell of ALPHA/(1 + ALPHA) of the free shared pool (pool 1,000) | make test (lc lossy_settle) | 111, 500, 667 and 889 cells at ALPHA 1/8, 1, 2 and 8, against 111.1, 500.0, 666.7 and 888.9 |
 | Every admitted cell dequeued once and in order, every address released once | make test (every lc top test, with the testbench scoreboard and the reference model's trace check) | No loss, duplicate or reorder in any test |
-| System test, rz_top at N = 4 with four managers, greedy and asynchronous modes | make test (unit system_greedy, system_async) | 39,159 and 35,754 cells delivered once and in order, no scheduler error, no lossless drop |
-| Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | pause_o with headroom proved by k-induction; address conservation, one state per address, FIFO order per queue, group counts and the report bound hold to a depth of 20 cycles |
+| System test, rz_top at N = 4 with four managers of 8 classes, 4 sources and 1,024 cells, greedy and asynchronous modes | make test (unit system_greedy, system_async) | 42,905 and 40,165 cells delivered once and in order, no scheduler error, no lossless drop |
+| System test with flushes under traffic | make test (unit system_flush) | 448 cells flushed of 451 targeted, 67 arrivals during flushes kept and delivered, 2,921 cells delivered, no scheduler error |
+| System test with one manager reset alone under traffic | make test (unit system_manager_reset) | 107 queued cells lost at the reset, their 106 counts left at the scheduler each returned as one unexpected grant, 1 release error, the other three cards unaffected, 6,146 cells delivered |
+| System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
+| Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound holds to 20 cycles, and the 42-cycle run is a known issue |
+| Gate-level run of the small build's netlist from the layout attempt | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; fill_and_grant_consecutive passes the reference model's trace check on the netlist in Verilator. The netlist predates the head-bound change (see the known issues) |
+
+### Timing of the large build
+
+make synth-lc-units synthesizes each unit of the manager's large build on its
+own, with its RAM macros, from the manager's configuration and SDC. The
+following table gives the unit results at the slow corner after synthesis,
+in picoseconds of setup slack against the 2,350 ps clock. rz_lc_report comes
+from this RTL, and the other units from RTL that is unchanged since.
+
+| Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
+|---|---|---|---|---|---|
+| rz_lc_admit | 74,027 | 4,301 | +921.9 | +502.0 | +321.9 |
+| rz_lc_buffer | 2,518 | 321 | +1580.6 | +1092.3 | +837.5 |
+| rz_lc_queue | 289,400 | 32,145 | +1553.0 | +1128.3 | +325.0 |
+| rz_lc_dequeue | 7,575 | 918 | +1155.2 | +948.1 | +652.2 |
+| rz_lc_report | 31,032 | 1,629 | +818.9 | +674.2 | +280.2 |
+| rz_lc_regs | 8,007 | 1,134 | +1079.4 | +1184.9 | +343.3 |
+
+make synth-lc-top times the top level with a Liberty timing model of each
+unit in its place, so every path between units and ports is timed. The worst
+setup slacks at the slow corner are +372.2 ps between units (from the
+dequeue selection through the queue's 512-to-1 multiplexer into the
+admission unit's departure source), +224.5 ps from inputs into units (from
+grant_port_i through the report unit into the register unit's error events),
++674.3 ps from units to outputs and +343.3 ps from inputs to outputs. The
+paths flagged as deep before all meet the clock: the class-table write with
+the reservation compare at +402.4 ps, and the report unit's compute stage,
+whose 64-to-1 count multiplexer now sits ahead of it. The release check's
+8,192-to-1 multiplexer is gone with the register file. Eight outputs that
+are constant (m_rep_tdata_o bits 28 to 23 and 31, and pready_o) are not
+timed. These figures were taken by running the steps of make synth-lc-top on
+the unit netlists of make synth-lc-units.
 
 ## Known issues
 
@@ -335,50 +379,51 @@ None is listed at present. No known issue corrupts data or hangs the block.
   machine, over the half-hour aim. An N = 64 build compiles with at most four
   jobs of its own outside the job slots, and no two N = 64 builds run
   together.
-- Line-card manager: no timing figure exists. make synth-lc of the large
-  build elaborated with its RAM macros, mapped rz_lc_admit in about 10
-  minutes, and had spent two hours in the mapping of rz_lc_buffer (the 8,192
-  ownership bits with their read and write decoders) when it was stopped on
-  a shared machine. make pnr-lc has not been run. Paths that its designers flagged
-  as deep, and that are untimed: the release check (an 8,192-to-1 ownership
-  multiplexer feeding the free count and the prefetch), a class-table write
-  (decode, byte merge, the reservation sum and its compare in one cycle), and
-  the report unit's compute stage (a 64-to-1 count multiplexer, two
-  subtractions and a compare before the launch decision).
-- Line-card manager: only the small and formal builds are simulated. The
-  large build is linted and not simulated or elaborated by Yosys.
-- Line-card manager: of the formal runs, only lc_top.pause is a full proof.
-  Address conservation, one state per address, FIFO order per queue, the
-  group counts and the report bound are checked by bounded runs of 20 cycles
-  from reset, within which at most one released address is allocated again.
-  Induction runs of the cell model did not finish.
-- Line-card manager: a head report that rises in the cycle of a dequeue
-  commit of its output covers that commit, so no further head report is
-  owed, and it can carry the stamp of the cell that commit removes. The
-  scheduler then keeps an older stamp than the queue's head until the
-  output's next dequeue. This is within section 7.4's value window and no
-  test fails on it. Head reports have no bound, so an output with
-  back-to-back dequeues (a flush) sends its head report only when they
-  pause.
-- Line-card manager: the report unit's own bound assertion and the reference
-  model restart an output's wait at every count report for it. Only the top
-  checker's a_report_bound keeps one obligation per cycle of difference, as
-  section 7.5 states the bound.
-- Line-card manager: mutant row 51 (rz_lc_report, a stamp refresh condition)
-  survives every test. It delays reports after backpressure by a few cycles
-  (worst report latency 22 instead of 9 cycles in report_bound, against the
-  bound of 40), which section 7.5 leaves open, so no test based on the
-  specification can fail on it, and it is not equivalent. The report unit's
-  five rows stay out of CI until the row is decided.
+- Line-card manager: the layout of the small build (make pnr-lc) has no
+  result. Its synthesis gave 110,621 cells with two fakeram7_2048x39 and one
+  fakeregfile_128x64, about 3.7 times the cell count that routes in an hour
+  here. After clock-tree synthesis the slow corner missed setup by 9.55 ps
+  (total -16.06 ps) at prdata_o[8], on a path from the QUEUE_INDEX register
+  through the queue's 128-to-1 length multiplexer and the register read
+  multiplexer, whose 705 ps output budget loses 420 to 550 ps of clock
+  insertion delay. Hold at the fast corner was +0.03 ps after hold
+  buffers. Routing had not finished when the run was stopped, so no figure
+  of routed nets, router DRC or final slack exists. This was one attempt, on
+  the RTL before the report unit's head-bound change. The fix planned for the
+  path is a registered length read in rz_lc_queue.
+- Line-card manager: make synth-lc of the whole large build has not been run
+  on this RTL. The large build is timed unit by unit and over unit timing
+  models instead (see above).
+- Line-card manager: make gate-lc ran on the netlist of the layout attempt,
+  built from the RTL before the report unit's head-bound change. Its default
+  test fill_and_grant_consecutive passes, and deq_basic fails the trace check
+  on that netlist with a head report 72 cycles after it was owed (bound 48),
+  the fault of design review row C2 that the current RTL fixes.
+- Line-card manager: the formal run lc_top.report_turnover (42 cycles) checks
+  an earlier, stricter form of the count bound and fails in step 21 on a
+  trace that section 7.5 allows (design review row C5). With the corrected
+  rule the run did not finish within its 480 s limit, so the count bound is
+  formally checked to 20 cycles only. The head bound is not in the formal
+  harness.
+- Line-card manager: the proofs hold at the formal build and read the
+  ownership view of rz_lc_buffer, which exists only without the ASAP7
+  macros. No simulation runs the macro build of rz_lc_regfile, and the
+  polarity of the macro's write mask is taken as active high, which its
+  Liberty file does not state.
 - Line-card manager: rz_lc_dequeue has no unit testbench and is tested
-  through the top testbench and the system test. The fastest-grant tests
+  through the top testbench and the system tests. The fastest-grant tests
   drive slot_start_i every second cycle, because the scheduler grants at most
   once per slot of at least 16 cycles and the manager's specification does
   not restrict grants to slot timing.
-- Line-card manager: the system test uses managers of 4 outputs, 2 classes,
-  2 sources and 64 cells, none of the three builds, and covers greedy and
-  asynchronous modes only, without fabric stalls, flushes or resets under
-  traffic.
+- Line-card manager: in the system tests a stale grant at the scheduler is
+  modelled but never occurs, a FLUSH_BUSY read in the cycle after a FLUSH
+  write cannot be made over APB, and the manager reset never starts while a
+  report waits for tready, which neither specification covers. The
+  occupancy model may flag a late count obligation one cycle late, found by
+  reading it and not confirmed by a run.
+- Line-card manager: at the formal build's size the count bound of 12 cycles
+  was met with one cycle to spare (11 cycles) in 20 seeds of the report
+  unit's flood test, so a more adverse pattern could exceed it.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
