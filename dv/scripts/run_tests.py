@@ -49,7 +49,9 @@ VERILATOR_FLAGS = [
 ]
 # The large build's functions are split at 1,000 statements, because the
 # compiler's time at -O1 grows faster than their size. Unsplit, -O1 took the
-# compiler most of an hour, and -O0 code runs about four times slower.
+# compiler most of an hour, and -O0 code runs about four times slower. Its
+# files hold 100,000 statements, about a third as many files as Verilator's
+# default gives, because every file loads the large precompiled header.
 # Code that runs once (constructors, the reset of every variable, the settle
 # at time 0 and the coverage set-up) sits in the __Slow files, which compile
 # at -O0.
@@ -61,7 +63,7 @@ CXX_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 # such a testbench run up to half as long again.
 LONG_INITIAL_LINES = 20000
 INITIAL_RE = re.compile(r"VlCoroutine \w+___eval_initial__\w+\(")
-LARGE_FLAGS = ["--output-split-cfuncs", "1000"]
+LARGE_FLAGS = ["--output-split-cfuncs", "1000", "--output-split", "100000"]
 LARGE_PORTS = 64
 # A large build compiles with at most this many jobs of its own, outside any
 # jobserver, because its peak memory per job has not been measured
