@@ -99,13 +99,13 @@ run.
 | Target | What it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the large, small and formal builds of the scheduler and of the line-card manager, with and without checkers |
-| make elab | Yosys elaboration of the small and formal builds of both blocks: no latch, combinational loop, undriven or multiply driven net (make elab-large: the scheduler's large build, before a release) |
+| make elab | Yosys elaboration of the small and formal builds of both blocks: no latch, combinational loop, undriven or multiply driven net (make elab-large: the large builds of the scheduler and of the line-card manager, before a release) |
 | make test | Header checks of both blocks, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
 | make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions, for the scheduler (coverage-merge) and the line-card manager (coverage-lc) apart |
 | make formal | SymbiYosys proofs of the scheduler at N = 4 and of the line-card manager at its formal build |
 | make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows (also alone as make mutant-proofs) |
 | make ci | lint, elab, test, coverage, formal and mutants |
-| make test-long | Large-build unit runs and the N = 64 top tests flag_deadline and window_full, kept out of CI for their build time |
+| make test-long | Large-build unit runs, the N = 64 top tests flag_deadline and window_full, and nine top tests of the line-card manager's large build, kept out of CI for their build or run time |
 | make synth | Whole-design timing of the scheduler's large build: each unit synthesized on its own, a Liberty timing model written of each, and the top timed at the slow corner with the models in place of the units (make synth-units: each unit's own report) |
 | make synth-lc | OpenROAD flow synthesis and timing of the line-card manager's large build whole, with its RAM macros |
 | make synth-lc-units, make synth-lc-top | Each unit of the manager's large build synthesized and timed on its own, and the top timed at the slow corner over Liberty timing models of the units |
@@ -305,6 +305,8 @@ simulation figure comes from the small build.
 | System test with one manager reset alone under traffic | make test (unit system_manager_reset) | 107 queued cells lost at the reset, their 106 counts left at the scheduler each returned as one unexpected grant, 1 release error, the other three cards unaffected, 6,146 cells delivered |
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
 | Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound holds to 20 cycles, and the 42-cycle run is a known issue |
+| Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
+| Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
 | Gate-level run of the small build's netlist from the layout attempt | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; fill_and_grant_consecutive passes the reference model's trace check on the netlist in Verilator. The netlist predates the head-bound change (see the known issues) |
 
 ### Timing of the large build
