@@ -29,13 +29,15 @@ connection that depends on it. Any mismatch fails the test.
 
 The test lists are given in the following table.
 
-=====================  ==================================================  =============
-List                   Contents                                            Target
-=====================  ==================================================  =============
-unit_tests.txt         Unit testbenches at N = 16 and N = 4                make test
-top_tests.txt          Top-level tests at N = 16 and N = 64                make test
-long_tests.txt         Unit testbenches and two top tests at N = 64        make test-long
-=====================  ==================================================  =============
+=====================  ========================================================  =============
+List                   Contents                                                  Target
+=====================  ========================================================  =============
+unit_tests.txt         Unit testbenches at N = 16 and N = 4, system tests        make test
+top_tests.txt          Top-level tests at N = 16 and N = 64                      make test
+lc_tests.txt           Line-card manager tests, small and formal builds          make test
+long_tests.txt         Unit testbenches and two top tests at N = 64, and nine    make test-long
+                       top tests of the manager's large build
+=====================  ========================================================  =============
 
 2 Features and Tests
 ====================
