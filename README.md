@@ -114,15 +114,25 @@ run.
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
 | make gate-lc | The same for the manager, on the small-build netlist of make pnr-lc, with simulation models of its RAM macros |
 
-On eight job slots a clean clone took 41 minutes on a shared machine. Under
-two job slots (taskset -c 0,1) on a clean clone of commit 4580b47 with an
-empty HOME, on a machine shared with other builds, the N = 64 build took 31
-minutes, 7 of them in Verilator, and its six runs took 34 s to 392 s each.
-The N = 64 chain ended 49 minutes after the start, and the run did not finish
-within 120 minutes (see the known issues). Every run stays far
-below the runner's wall-clock limit of 30 minutes per run, which only guards
-against a hung simulator. The testbench's cycle watchdog is the limit of a
-test.
+Verilator's C++ compile goes through ccache, with the cache in the build
+folder, and `.ci/run` installs ccache when it is missing. Each mutant row
+is run against the cheapest test that kills it, mostly a unit testbench at
+N = 4 or the manager's formal build, and the mutant builds compile their
+model at -O0. Wall-clock guards of 90 minutes per run, per mutant row and per
+equivalence run only catch a hung simulator, far above the longest measured
+run. The testbench's cycle watchdog is the limit of a test.
+
+Under two job slots (taskset -c 0,1) a clean clone of commit 950028d with an
+empty HOME passed in 101 minutes (6,084 s), on a machine that other builds
+loaded heavily for the first hour. The longest parts in processor time were
+the N = 64 top build (1,769 s), the proof runs (1,324 s), the four N = 64
+target runs of greedy and iterative mode and the rematch run (351 s to
+600 s), mutant-equivalence (478 s), the two Verilator lints of the N = 64
+build (340 s and 387 s), the N = 16 top build (361 s) and the system build
+(335 s). The 55 mutant rows of that commit took 1,501 processor seconds in
+all, the longest 308 s. The eight-slot time of the current tree has not been
+measured. The earlier measurement of 41 minutes on eight slots ran the old
+mutant rows, each at N = 16 with its own full build.
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -163,12 +173,12 @@ otherwise.
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
 | Formal properties at N = 4 | make formal | Every one of 27 runs passed, the proofs by k-induction |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
-| Mutants | make mutants | Scheduler: 29 of 30 rows killed, row 14 waived and proved equivalent. Line-card manager: 29 of 30 rows (31 to 60) killed in runs of each row alone; row 51 survives, so the report unit's five rows stay out of CI and the other 25 run in it |
+| Mutants | make mutants | Scheduler: 29 of 30 rows killed, row 14 waived and proved equivalent. Line-card manager: every one of its 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn from rz_lc_buffer and rz_lc_regfile in their place |
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them; 38 of 38 cover points hit. N = 64 builds are not instrumented |
 | Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 1,214 s and 16.1 GB peak |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +400.6 ps (rz_reconfig_seq, from inputs). See the table below |
-| CI | .ci/run | Eight job slots, clean clone of commit 298b0ec with an empty HOME, on a machine shared with other builds (load average 12 to 14): every one of 40 parts passed in 41 minutes (2,476 s). Later commits change the mutant runner, the table's CI units, the report unit testbench and documents; make mutants of the final commit passed on its own, and the report unit tests were rerun on it. Two job slots (taskset -c 0,1), clean clone of commit 4580b47: the N = 64 build took 31 minutes and its runs 34 s to 392 s, every part that ran passed, and after 96 minutes the run had reached mutant row 14 of 30 and was stopped, so it did not finish within 120 minutes |
+| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit 950028d with an empty HOME: every one of 40 parts passed in 101 minutes (6,084 s). The machine was shared with other builds for the first hour (load average up to 27 on eight cores, falling to 2 to 4 for the rest). Later commits add the report unit's five mutant rows to CI, restore the system tests' traffic length and add the manager's system, head-bound and buffer tests, and were not measured in a whole run |
 
 ## Timing at N = 64
 
@@ -357,7 +367,10 @@ None is listed at present. No known issue corrupts data or hangs the block.
   stopped (the model of rz_greedy_matcher had run for 48 minutes, and a
   second model of rz_voq_state was ended by the machine's memory limit while
   other builds shared it), and rz_async_engine, rz_reconfig_seq and rz_regs
-  were not reached.
+  were not reached. The top-level timing script has since been fixed: each
+  path search freed the results of the one before, so it would have crashed
+  at its first figure. The fixed script timed the line-card manager's top
+  over its unit models, and no second attempt at the scheduler was made.
   The earlier flat synthesis of rz_top at N = 64 (8,820,317 cells) could not
   be timed in 24 GB, and the unit results of make synth-units stand as the
   full-size timing.
@@ -370,17 +383,12 @@ None is listed at present. No known issue corrupts data or hangs the block.
   unit (design review D15). They are timed only in the N = 4 layout, and no
   multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- CI does not finish within 120 minutes on two cores. Under two job slots on
-  a shared machine (commit 4580b47) every lint, elaboration, test, coverage
-  and formal part that ran passed, the N = 64 chain ended after 49 minutes
-  and the proofs took 18 minutes, and after 96 minutes the run was at mutant
-  row 14 of 30. Each mutant row builds its own testbench, so the mutant
-  table is the largest remaining cost, and the manager's 25 rows in CI add
-  about 67 minutes of job time to it (its dequeue rows build the manager's
-  top testbench). On eight slots the run took 41 minutes on a shared
-  machine, over the half-hour aim. An N = 64 build compiles with at most four
-  jobs of its own outside the job slots, and no two N = 64 builds run
-  together.
+- CI on two cores was measured on commit 950028d (101 minutes). Later
+  commits add the report unit's five mutant rows, the longer system test
+  traffic and the manager's new proofs and tests, about 10 processor minutes
+  by their single runs, and no whole two-slot run of the final tree was
+  made. The margin under 120 minutes is therefore smaller than the measured
+  19 minutes suggests.
 - Line-card manager: the layout of the small build (make pnr-lc) has no
   result. Its synthesis gave 110,621 cells with two fakeram7_2048x39 and one
   fakeregfile_128x64, about 3.7 times the cell count that routes in an hour
