@@ -316,6 +316,7 @@ simulation figure comes from the small build.
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
 | Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound holds to 20 cycles, and the 42-cycle run is a known issue |
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
+| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 26 cover points | make coverage (coverage-lc) | Lines 96.8 % (210 of 217 Verilator points), branches 96.0 % (265 of 276), 26 of 26 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
 | Gate-level run of the small build's netlist from the layout attempt | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; fill_and_grant_consecutive passes the reference model's trace check on the netlist in Verilator. The netlist predates the head-bound change (see the known issues) |
 
