@@ -142,8 +142,9 @@ CI_PARTS        = $(LINT_PARTS) $(ELAB_PARTS) $(TEST_PARTS) $(COVERAGE_PARTS) $(
         test-polling coverage-merge coverage-lc formal-proofs mutant-report mutant-equivalence
 
 # Make starts the prerequisites in this order as job slots free. The N = 64
-# chain and the long single jobs come first, and the mutant rows before the
-# product builds, so that the last jobs to start are short test runs.
+# chain, the equivalence proofs, the formal runs and the first mutant row of
+# each test come first, so that the jobs left for the end are test runs and
+# the later mutant rows, which are short.
 ci: test-large mutant-equivalence formal-proofs $(MUTANT_RUNS) $(TEST_BUILDS_SMALL) $(CI_PARTS)
 	$(call verdicts,$(CI_PARTS))
 
