@@ -114,20 +114,26 @@ run.
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
 | make gate-lc | The same for the manager, on the small-build netlist of make pnr-lc, with simulation models of its RAM macros |
 
-Verilator's C++ compile goes through ccache, with the cache in the build
-folder, and `.ci/run` installs ccache when it is missing. Each mutant row
-is run against the cheapest test that kills it, mostly a unit testbench at
-N = 4 or the manager's formal build, and the mutant builds compile their
-model at -O0. Wall-clock guards of 90 minutes per run, per mutant row and per
-equivalence run only catch a hung simulator, far above the longest measured
-run. The testbench's cycle watchdog is the limit of a test.
+Verilator's C++ compile goes through ccache, with its cache in build/ccache,
+and `.ci/run` installs ccache with apt-get when it is missing. Run-once code
+(the __Slow files) compiles at -O0, and so does a testbench initial process
+of more than 20,000 lines. Each mutant row runs against the cheapest test
+that kills it, mostly a unit testbench at N = 4 or the manager's formal
+build. Mutant copies build with -fno-dfg at -O0, so that a copy recompiles
+only the files that its mutation changes, and the rows of one test run one
+after another. CI starts the N = 64 chain, the equivalence proofs, the proof
+runs and the first mutant row of each test first. The part table gives wall
+and processor seconds. The runner's wall-clock limits of 90 minutes per run,
+per mutant row and per equivalence run only catch a hung simulator, far above
+the longest measured run. The testbench's cycle watchdog is the limit of a
+test.
 
 Under two job slots (taskset -c 0,1) a clean clone of commit 950028d with an
 empty HOME passed in 101 minutes (6,084 s), on a machine that other builds
-loaded heavily for the first hour. The longest parts in processor time were
-the N = 64 top build (1,769 s), the proof runs (1,324 s), the four N = 64
-target runs of greedy and iterative mode and the rematch run (351 s to
-600 s), mutant-equivalence (478 s), the two Verilator lints of the N = 64
+loaded heavily for the first hour. It used 11,046 processor seconds, 91 % of the two
+cores. The longest parts in processor time were the N = 64 top build
+(1,769 s, 1,619 s after a later change of its file split), the proof runs (1,324 s), four N = 64 target
+runs (351 s to 600 s), mutant-equivalence (478 s), the two Verilator lints of the N = 64
 build (340 s and 387 s), the N = 16 top build (361 s) and the system build
 (335 s). The 55 mutant rows of that commit took 1,501 processor seconds in
 all, the longest 308 s. The eight-slot time of the current tree has not been
