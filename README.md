@@ -426,7 +426,11 @@ None is listed at present. No known issue corrupts data or hangs the block.
   ownership view of rz_lc_buffer, which exists only without the ASAP7
   macros. No simulation runs the macro build of rz_lc_regfile, and the
   polarity of the macro's write mask is taken as active high, which its
-  Liberty file does not state.
+  Liberty file does not state. A dequeue's one-bit set and a release check's
+  read can meet on one word in one cycle, and the design relies on the macro
+  leaving only the masked bit undefined in that read (that bit is forwarded),
+  which the Liberty file does not state either. The gate-level model of
+  dv/gate assumes the same.
 - Line-card manager: rz_lc_dequeue has no unit testbench and is tested
   through the top testbench and the system tests. The fastest-grant tests
   drive slot_start_i every second cycle, because the scheduler grants at most
