@@ -263,6 +263,26 @@ module rz_lc_top_checker
       (commit_pg_i == {enq_source_i, commit_class_i}) &&
       (enq_queue_i[CLASS_W-1:0] == commit_class_i) && (commit_region_i != 2'd3));
 
+  // A commit writes the queue that its request computed in the cycle before
+  logic               request_valid_q;
+  logic [QUEUE_W-1:0] request_queue_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= request_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    request_queue_q <= request_queue_i;
+  end
+
+  a_commit_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_valid_i |-> request_valid_q && (enq_queue_i == request_queue_q));
+
   // Limits of the decision cycle
   logic [N_CLASSES-1:0][CNT_W-1:0] decision_min_q;
   logic [N_CLASSES-1:0][CNT_W-1:0] decision_headroom_q;
