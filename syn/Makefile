@@ -120,11 +120,12 @@ pnr:
 # Builds are named after their rtl/rz_lc_<size>.f, which holds the parameters.
 # The RAMs are mapped to ASAP7 macros, which are counted from the netlist.
 LC_SYNTH_SIZE ?= large
-LC_PNR_SIZE   ?= small
+LC_PNR_SIZE   ?= layout
 LC_PNR_STEP   ?= finish
 
 LC_RTL_LIST := $(shell cat $(REPO_DIR)/rtl/rz_lc_files.f) \
-               rtl/rz_lc_files.f rtl/rz_lc_large.f rtl/rz_lc_small.f
+               rtl/rz_lc_files.f rtl/rz_lc_large.f rtl/rz_lc_small.f \
+               rtl/rz_lc_layout.f
 
 LC_SYNTH_DIR = $(BUILD)/$(LC_SYNTH_SIZE)
 LC_PNR_DIR   = $(BUILD)/$(LC_PNR_SIZE)_pnr
@@ -207,8 +208,11 @@ synth-lc-top: $(addprefix lc-model-,$(LC_UNITS))
 	cat $(LC_TOP_DIR)/rz_lc_top_timing.txt
 
 # -----------------------------------------------------------------------------
-# Layout of the small build with its macros, both corners
+# Layout at reduced size with the RAM macros, both corners
 # -----------------------------------------------------------------------------
+# The small build synthesizes to about 110,000 cells, past the 40,000 that a
+# layout here takes whole, so the layout build keeps the small build's RAMs
+# and buffer depth with 4 outputs, 4 classes and 2 sources.
 pnr-lc:
 	$(call snapshot,$(LC_PNR_DIR)/src,$(LC_RTL_LIST))
 	$(LC_FLOW) WORK_HOME=$(LC_PNR_DIR) SRC_ROOT=$(LC_PNR_DIR)/src LC_SIZE=$(LC_PNR_SIZE) $(LC_PNR_STEP)

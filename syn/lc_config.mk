@@ -8,7 +8,7 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 # Build size and sources
 # -----------------------------------------------------------------------------
 # SRC_ROOT is the tree that holds rtl/, normally a snapshot taken by
-# syn/Makefile. LC_SIZE names a build (large or small), whose parameters are
+# syn/Makefile. LC_SIZE names a build (large, small or layout), whose parameters are
 # read from its rtl/rz_lc_<size>.f so that synthesis and simulation agree.
 # LC_TOP may also name one unit, which is then synthesized on its own with its
 # interface ports flattened into plain ports.
