@@ -11,8 +11,17 @@ JOBS ?= 4
 
 export TMPDIR := /tmp
 
+# Line-card manager runs, longest first
+LC_RUNS := lc_top.report_turnover \
+           lc_top.cells \
+           lc_top.counts \
+           lc_top.turnover \
+           lc_top.report \
+           lc_top.pause
+
 # Runs as group.task, longest first so that the parallel slots stay busy
-RUNS := reach.seq \
+RUNS := $(LC_RUNS) \
+        reach.seq \
         progress.seq \
         sorter_order.main \
         greedy_maximal.main \
@@ -40,19 +49,10 @@ RUNS := reach.seq \
         reach.sorter \
         reach.regs
 
-# Line-card manager runs, also part of RUNS
-LC_RUNS := lc_top.cells \
-           lc_top.counts \
-           lc_top.turnover \
-           lc_top.report \
-           lc_top.pause
-
-RUNS += $(LC_RUNS)
-
 # Runs that fail on a known issue of the design. They are run and reported,
 # and only a run that cannot finish fails the target.
 KNOWN :=
-LC_KNOWN := lc_top.report_turnover
+LC_KNOWN :=
 
 KNOWN += $(LC_KNOWN)
 

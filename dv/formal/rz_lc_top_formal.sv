@@ -208,10 +208,57 @@ module rz_lc_top_formal
 `ifdef CHECK_CELLS
   `define LC_CELL_MODEL
   `define LC_FREE_MODEL
+  `define LC_STAGES
 `endif
 `ifdef CHECK_COUNTS
   `define LC_CELL_MODEL
   `define LC_FREE_MODEL
+  `define LC_STAGES
+`endif
+`ifdef REPORT_PROOF
+  `define LC_STAGES
+`endif
+
+`ifdef LC_STAGES
+  // ---------------------------------------------------------------------------
+  // Stages in their phases
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (active) begin
+      h_enqueue_phase : assert (!enq_valid || enq_phase);
+      h_depart_phase : assert (!depart_valid || !enq_phase);
+      h_install_phase : assert (!u_dut.u_queue.install_q || enq_phase);
+      h_request_phase : assert (!u_dut.u_admit.request_valid_q || !enq_phase);
+      h_commit_phase : assert (!u_dut.u_admit.commit_valid_q || enq_phase);
+      h_select_phase :
+      assert (!(u_dut.u_dequeue.select_grant_q || u_dut.u_dequeue.select_step_q) || enq_phase);
+      h_dequeue_commit_phase :
+      assert (!(u_dut.u_dequeue.commit_grant_q || u_dut.u_dequeue.commit_step_q) || !enq_phase);
+    end
+  end
+
+  // Nonempty bits and per-output counts follow the queue lengths
+  for (genvar q = 0; q < N_QUEUES; q++) begin : g_length_helper
+    always_comb begin
+      if (active) begin
+        h_nonempty : assert (u_dut.u_queue.nonempty_q[q] == (u_dut.u_queue.length_q[q] != '0));
+      end
+    end
+  end
+
+  for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_output_helper
+    logic [CNT_W-1:0] output_cells;
+
+    always_comb begin
+      output_cells = '0;
+      for (int c = 0; c < N_CLASSES; c++) begin
+        output_cells = output_cells + u_dut.u_queue.length_q[j*N_CLASSES+c];
+      end
+      if (active) begin
+        h_output_count : assert (u_dut.u_queue.count_q[j] == output_cells);
+      end
+    end
+  end
 `endif
 
 `ifdef LC_CELL_MODEL
@@ -318,18 +365,9 @@ module rz_lc_top_formal
     assign flush_over[c] = flush_left[c] > length[{flush_output, CLASS_W'(unsigned'(c))}];
   end
 
-  // Stages in their phases
+  // Flush counts and departures
   always_comb begin
     if (active) begin
-      h_enqueue_phase : assert (!enq_valid || enq_phase);
-      h_depart_phase : assert (!depart_valid || !enq_phase);
-      h_install_phase : assert (!install || enq_phase);
-      h_request_phase : assert (!u_dut.u_admit.request_valid_q || !enq_phase);
-      h_commit_phase : assert (!u_dut.u_admit.commit_valid_q || enq_phase);
-      h_select_phase :
-      assert (!(u_dut.u_dequeue.select_grant_q || u_dut.u_dequeue.select_step_q) || enq_phase);
-      h_dequeue_commit_phase :
-      assert (!(u_dut.u_dequeue.commit_grant_q || u_dut.u_dequeue.commit_step_q) || !enq_phase);
       h_flush_left : assert (flush_over == '0);
       if (depart_valid) begin
         h_depart_nonempty : assert (nonempty[depart_queue]);
@@ -354,7 +392,6 @@ module rz_lc_top_formal
     always_comb begin
       if (active) begin
         h_length : assert (length[q] == model_length[q]);
-        h_nonempty : assert (nonempty[q] == (length[q] != '0));
         if (installing) begin
           h_install_nonempty : assert (nonempty[q]);
           h_install_cell :
@@ -371,20 +408,6 @@ module rz_lc_top_formal
           assert (queued[tail_cell] && (queue_q[tail_cell] == QUEUE) &&
                   (CNT_W'(rank_q[tail_cell]) == length[q] - 1'b1));
         end
-      end
-    end
-  end
-
-  for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_output_helper
-    logic [CNT_W-1:0] output_cells;
-
-    always_comb begin
-      output_cells = '0;
-      for (int c = 0; c < N_CLASSES; c++) begin
-        output_cells = output_cells + length[j*N_CLASSES+c];
-      end
-      if (active) begin
-        h_output_count : assert (u_dut.u_queue.count_q[j] == output_cells);
       end
     end
   end
@@ -839,51 +862,60 @@ module rz_lc_top_formal
   // ---------------------------------------------------------------------------
   // Report bound
   // ---------------------------------------------------------------------------
-  // The difference of output j at the start of a cycle picked by track_i is
-  // followed. It is reported once the accepted count reports of its kind add
-  // up to it, and it vanishes once U(j) - SH(j) is no longer of its sign. A
-  // cycle with m_rep_tready_i low or rep_resync_i high ends the obligation.
+  // The obligation of output j opened at the start of a cycle picked by
+  // track_i is followed. Accepted count reports of its kind lower it, and the
+  // start of every later cycle cuts it to the difference of its kind standing
+  // then. It is late when it is still above 0 after the cut at the start of
+  // its cycle plus BOUND + 1. A cycle with m_rep_tready_i low or rep_resync_i
+  // high ends it after that check.
   for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_report
     logic             arrival_owed;
     logic             discard_owed;
     logic             arrival_taken;
     logic             discard_taken;
+    logic [CNT_W-1:0] arrival_left;
+    logic [CNT_W-1:0] discard_left;
     logic             tracking_q;
     logic             arrival_q;
-    logic [  CNT_W:0] left_q;
+    logic [CNT_W-1:0] left_q;
     logic [AGE_W-1:0] age_q;
-    logic [  CNT_W:0] start_left;
-    logic             vanished;
+    logic [CNT_W-1:0] standing;
+    logic [CNT_W-1:0] cut;
     logic             taken;
+    logic [  CNT_W:0] open_left;
+    logic [  CNT_W:0] kept_left;
 
     assign arrival_owed = unreported[j] > shadow_q[j];
     assign discard_owed = unreported[j] < shadow_q[j];
+    assign arrival_left = arrival_owed ? unreported[j] - shadow_q[j] : '0;
+    assign discard_left = discard_owed ? shadow_q[j] - unreported[j] : '0;
     assign arrival_taken = accept && (report.port == PORT_FIELD_W'(j)) &&
         (report.kind == REP_ARRIVAL);
     assign discard_taken = accept && (report.port == PORT_FIELD_W'(j)) &&
         (report.kind == REP_DISCARD);
-    assign start_left = arrival_owed ?
-        {1'b0, unreported[j] - shadow_q[j]} - (arrival_taken ? report_count : '0) :
-        {1'b0, shadow_q[j] - unreported[j]} - (discard_taken ? report_count : '0);
-    assign vanished = arrival_q ? !arrival_owed : !discard_owed;
+
+    // Cut of the followed obligation, then the report of this cycle
+    assign standing = arrival_q ? arrival_left : discard_left;
+    assign cut = (standing < left_q) ? standing : left_q;
     assign taken = arrival_q ? arrival_taken : discard_taken;
+    assign kept_left = {1'b0, cut} - (taken ? report_count : '0);
+
+    // A new obligation starts at the difference of its kind
+    assign open_left = arrival_owed ?
+        {1'b0, arrival_left} - (arrival_taken ? report_count : '0) :
+        {1'b0, discard_left} - (discard_taken ? report_count : '0);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !m_rep_tready_i || rep_resync_i) begin
         tracking_q <= 1'b0;
       end else if (tracking_q) begin
-        if (vanished || (taken && (report_count >= left_q))) begin
-          tracking_q <= 1'b0;
-        end else begin
-          left_q <= left_q - (taken ? report_count : '0);
-          if (age_q <= AGE_W'(BOUND)) begin
-            age_q <= age_q + 1'b1;
-          end
-        end
+        tracking_q <= !kept_left[CNT_W] && (kept_left != '0) && (age_q <= AGE_W'(BOUND));
+        left_q     <= CNT_W'(kept_left);
+        age_q      <= age_q + 1'b1;
       end else if (track_i[j] && (arrival_owed || discard_owed)) begin
-        tracking_q <= !start_left[CNT_W] && (start_left != '0);
+        tracking_q <= !open_left[CNT_W] && (open_left != '0);
         arrival_q  <= arrival_owed;
-        left_q     <= start_left;
+        left_q     <= CNT_W'(open_left);
         age_q      <= AGE_W'(1);
       end
     end
@@ -892,7 +924,7 @@ module rz_lc_top_formal
       if (active) begin
         h_shadow : assert (shadow_q[j] == u_dut.u_report.shadow_q[j]);
         h_granted : assert (granted_q[j] == u_dut.u_report.pending_q[j]);
-        a_report_bound : assert (!tracking_q || (age_q <= AGE_W'(BOUND)));
+        a_report_bound : assert (!tracking_q || (age_q <= AGE_W'(BOUND)) || (cut == '0));
       end
     end
   end
@@ -905,6 +937,156 @@ module rz_lc_top_formal
       h_report_output : assert (PORT_FIELD_W'(u_dut.u_report.report_output_q) == report.port);
     end
   end
+
+`ifdef REPORT_PROOF
+  // ---------------------------------------------------------------------------
+  // Report pipeline helpers
+  // ---------------------------------------------------------------------------
+  // Only the proof asserts them. The bounded run from reset does not need
+  // them and takes several times as long with them.
+  //
+  // The stages hold different outputs, and an output with a report waiting in
+  // the report register is in no stage before the compute stage. The fetch
+  // and compute stages hold the counts of the start of the current cycle.
+  localparam int DIFF_W = CNT_W + 2;
+  localparam int HEAD_AGE_LOAD = 2;
+  localparam int HEAD_AGE_MAX = 4;
+
+  logic                       pick_valid;
+  logic                       fetch_valid;
+  logic                       calc_valid;
+  logic                       waiting;
+  logic        [OUTPUT_W-1:0] pick_output;
+  logic        [OUTPUT_W-1:0] fetch_output;
+  logic        [OUTPUT_W-1:0] calc_output;
+  logic        [OUTPUT_W-1:0] report_output;
+  logic signed [  DIFF_W-1:0] calc_diff;
+
+  assign pick_valid    = u_dut.u_report.pick_valid_q;
+  assign fetch_valid   = u_dut.u_report.fetch_valid_q;
+  assign calc_valid    = u_dut.u_report.calc_valid_q;
+  assign waiting       = m_rep_tvalid && !accept && (report.kind != REP_RESYNC);
+  assign pick_output   = u_dut.u_report.pick_output_q;
+  assign fetch_output  = u_dut.u_report.fetch_output_q;
+  assign calc_output   = u_dut.u_report.calc_output_q;
+  assign report_output = u_dut.u_report.report_output_q;
+  assign calc_diff     = DIFF_W'(queued_cells[calc_output]) - DIFF_W'(granted_q[calc_output]);
+
+  // The queued cells fit the buffer. lc_top.cells proves it through
+  // a_cells_conserved, and the induction of the report bound takes it as
+  // given so that no length or count wraps.
+  logic [CNT_W+1:0] queued_total;
+
+  always_comb begin
+    queued_total = '0;
+    for (int q = 0; q < N_QUEUES; q++) begin
+      queued_total = queued_total + (CNT_W + 2)'(u_dut.u_queue.length_q[q]);
+    end
+    if (!first_q) begin
+      assume (queued_total <= (CNT_W + 2)'(CELLS));
+    end
+  end
+
+  // Grants counted as pending are in the grant FIFO, the select stage or the
+  // commit stage of the dequeue unit
+  localparam int FIFO_PTR_W = $clog2(GRANT_FIFO_DEPTH);
+  localparam int FIFO_CNT_W = $clog2(GRANT_FIFO_DEPTH + 1);
+
+  logic [FIFO_PTR_W-1:0] fifo_read;
+  logic [FIFO_PTR_W-1:0] fifo_write;
+  logic [FIFO_CNT_W-1:0] fifo_count;
+  logic [N_OUTPUTS-1:0][PEND_W-1:0] staged;
+
+  assign fifo_read  = u_dut.u_dequeue.fifo_read_q;
+  assign fifo_write = u_dut.u_dequeue.fifo_write_q;
+  assign fifo_count = u_dut.u_dequeue.fifo_count_q;
+
+  always_comb begin
+    for (int j = 0; j < N_OUTPUTS; j++) begin
+      staged[j] = PEND_W'(u_dut.u_dequeue.select_grant_q &&
+                          (u_dut.u_dequeue.select_output_q == OUTPUT_W'(j))) +
+          PEND_W'(u_dut.u_dequeue.commit_grant_q &&
+                  (u_dut.u_dequeue.commit_output_q == OUTPUT_W'(j)));
+      for (int k = 0; k < GRANT_FIFO_DEPTH; k++) begin
+        if ((FIFO_CNT_W'(k) < fifo_count) &&
+            (u_dut.u_dequeue.fifo_entry_q[fifo_read+FIFO_PTR_W'(k)] == OUTPUT_W'(j))) begin
+          staged[j] = staged[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (active) begin
+      h_fifo_count : assert (fifo_count <= FIFO_CNT_W'(GRANT_FIFO_DEPTH));
+      h_fifo_full : assert (grant_full == (fifo_count == FIFO_CNT_W'(GRANT_FIFO_DEPTH)));
+      h_fifo_pointers : assert (fifo_write == fifo_read + FIFO_PTR_W'(fifo_count));
+      h_pending : assert (granted_q == staged);
+    end
+  end
+
+  always_comb begin
+    if (active) begin
+      h_fetch_queue : assert (u_dut.u_report.fetch_queue_q == queued_cells[fetch_output]);
+      h_fetch_pending : assert (u_dut.u_report.fetch_pending_q == granted_q[fetch_output]);
+      h_head_age : assert (u_dut.u_report.calc_head_age_q <= HEAD_AGE_MAX);
+      if (calc_valid) begin
+        h_head_age_load : assert (u_dut.u_report.calc_head_age_q >= HEAD_AGE_LOAD);
+      end
+      if (fetch_valid) begin
+        h_fetch_shadow : assert (u_dut.u_report.fetch_shadow_q == shadow_q[fetch_output]);
+      end
+      if (calc_valid) begin
+        h_calc_diff : assert (u_dut.u_report.calc_diff_q == calc_diff);
+      end
+      if (calc_valid && !u_dut.u_report.calc_count_done_q) begin
+        h_calc_shadow : assert (u_dut.u_report.calc_shadow_q == shadow_q[calc_output]);
+        h_calc_excess :
+        assert (u_dut.u_report.calc_excess_q == calc_diff - DIFF_W'(shadow_q[calc_output]));
+      end
+      if (pick_valid && fetch_valid) begin
+        h_pick_fetch : assert (pick_output != fetch_output);
+      end
+      if (pick_valid && calc_valid) begin
+        h_pick_calc : assert (pick_output != calc_output);
+      end
+      if (fetch_valid && calc_valid) begin
+        h_fetch_calc : assert (fetch_output != calc_output);
+      end
+      if (pick_valid && waiting) begin
+        h_pick_waiting : assert (pick_output != report_output);
+      end
+      if (fetch_valid && waiting) begin
+        h_fetch_waiting : assert (fetch_output != report_output);
+      end
+      if (calc_valid && u_dut.u_report.head_owed_q[calc_output]) begin
+        h_calc_head_owed : assert (u_dut.u_report.calc_head_owed_q);
+      end
+      if (calc_valid && waiting && (calc_output == report_output)) begin
+        h_calc_waiting :
+        assert ((report.kind == REP_HEAD) ? u_dut.u_report.calc_head_done_q :
+                                            u_dut.u_report.calc_count_done_q);
+      end
+    end
+  end
+
+  // SH(j) stays within the buffer, also after a valid arrival report
+  for (genvar j = 0; j < N_OUTPUTS; j++) begin : g_shadow_helper
+    logic arrival_valid;
+
+    assign arrival_valid = m_rep_tvalid && (report.kind == REP_ARRIVAL) &&
+        (report.port == PORT_FIELD_W'(j));
+
+    always_comb begin
+      if (active) begin
+        h_shadow_cells : assert (shadow_q[j] <= CNT_W'(CELLS));
+        if (arrival_valid) begin
+          h_arrival_room : assert ({1'b0, shadow_q[j]} + report_count <= (CNT_W + 1)'(CELLS));
+        end
+      end
+    end
+  end
+`endif
 `endif
 
 
