@@ -178,9 +178,10 @@ and the release check inside the block, and the properties compare the
 block's own books with it. Section numbers in this chapter refer to the
 Line-Card Manager Interface Specification.
 
-The harness also asserts the invariants that make the induction close at one
-cycle. They are proved with the properties, and they are listed in the
-following table.
+The harness also asserts the invariants that make the inductions close, at
+one cycle for the cell and count proofs and at 18 cycles for the report proof.
+They are proved with the properties, and they are listed in the following
+table.
 
 | Group | Invariant |
 |---|---|
@@ -189,7 +190,10 @@ following table.
 | Ownership | The ownership view of rz_lc_buffer equals the held cells. A release check reads the bit of its address as it stands at the start of the check cycle, through the word read in the cycle before and the forwarded set. Sets are written in enqueue-phase cycles |
 | Release FIFO | The count is at most RELEASE_FIFO_DEPTH and the write pointer leads the read pointer by the count |
 | Admission pipeline | A request carries its group and the counts of that group at the decision. A commit carries a valid region, and an admitted cell fits that region under the limits of the decision cycle |
-| Pipeline stages | Every stage works in its own phase, a remaining flush count never exceeds its queue length, and a departure takes a nonempty queue |
+| Pipeline stages | Every stage works in its own phase, a remaining flush count never exceeds its queue length, and a departure takes a nonempty queue. A queue is nonempty exactly when its length is above 0, and the count of an output is the sum of its class lengths |
+| Grant FIFO | The count is at most GRANT_FIFO_DEPTH, the full flag is set exactly at that count, and the write pointer leads the read pointer by the count. G(j) equals the FIFO entries for output j plus its grants in the select and commit stages of rz_lc_dequeue |
+| Shadow | SH(j) is at most CELLS, and a valid arrival report leaves SH(j) plus its count at most CELLS |
+| Report pipeline | The fetch stage holds Q(j) and G(j) of its output, and SH(j) while it is valid. A valid compute stage holds Q(j) - G(j), and until its count report is launched also SH(j) and Q(j) - G(j) - SH(j). The pick, fetch and compute stages hold different outputs, and neither the pick nor the fetch stage holds the output of a report waiting in the report register. A compute stage whose output has a waiting report has launched that report, and it keeps a head report owed for its output. Its head stamp age is between 2 and 4 |
 
 Every property is also a concurrent assertion in rz_lc_top_checker, which is
 bound into rz_lc_top in every simulation that compiles the line-card
@@ -200,7 +204,8 @@ also there: a_head_oldest, a_tail_newest, a_install_nonempty,
 a_free_is_cells, a_request_group, a_request_counts, a_commit_group,
 a_commit_min, a_commit_shared, a_commit_headroom, a_release_fifo, a_set_phase
 and a_check_owned. The ranks, the link entries and the free-list occurrences
-are bookkeeping of the harness and have no simulation assertion.
+are bookkeeping of the harness and have no simulation assertion. The grant
+FIFO, shadow and report pipeline helpers have none either.
 
 ### 7.2 Running
 
@@ -212,9 +217,19 @@ them with the scheduler's. The verdict rules of section 2 apply, and
 The base case of a one-cycle induction covers the first cycle after reset
 only, so a fault of the cell path usually ends lc_top.cells or lc_top.counts
 as UNKNOWN, and the log names the helper or property that the induction step
-broke. Two faults planted in copies of the RTL were found that way: a release
-check without the forwarded set broke h_check_owned, and a head install after
-the last cell of a queue left broke h_install_nonempty and h_install_cell.
+broke. A fault of the report unit is found by the base case of the report
+proof or by the bounded run, which end as FAIL with a trace.
+
+The faults of the following table are deliberate test bugs. Each was planted
+in a copy of the RTL, never in the product, and the table gives the runs that
+found it.
+
+| Fault | Run | Result |
+|---|---|---|
+| Release check without the forwarded set | lc_top.cells | UNKNOWN, h_check_owned broken |
+| Head install after the last cell of a queue left | lc_top.cells | UNKNOWN, h_install_nonempty and h_install_cell broken |
+| rz_lc_report launches an arrival report only for an excess of 2 or more, so a single unreported cell is withheld | lc_top.report | FAIL, a_report_bound in step 17 |
+| The same fault | lc_top.report_turnover | FAIL, a_report_bound in step 17 of the base case |
 
 ### 7.3 Properties
 
@@ -227,8 +242,8 @@ from reset, and proves nothing beyond it.
 | lc_top.cells | FREE plus the queue lengths plus the ownership bits set equals CELLS in every cycle. An allocation takes a free address, a departure a queued one and a release check a held one, the ownership bits are the held addresses, and every free address is in the free structure once. A departure takes the cell of rank 0 of its queue, with the source recorded at its enqueue, so cells leave each queue in enqueue order. The response and the descriptor carry the committed address | proof | 1 | smtbmc bitwuzla |
 | lc_top.counts | MINC + SHC + HRC of every priority group equals its queued cells, and SH_USED equals the sum of SHC. MINC, HRC and SH_USED stay at or below MIN, HEADROOM and SHARED_SIZE from one cycle to the next while the limit is the same as in the cycle before, which is the decision cycle. The cell model and its invariants are proved with them | proof | 1 | smtbmc bitwuzla |
 | lc_top.pause | pause_o(pg) is 1 in t + 1 when the class of pg is lossless and HRC > 0 at the start of t, outside the settle window. Through the settle window pause_o keeps its value, and in reset it is 0 | proof | 2 | smtbmc yices |
-| lc_top.report | With m_rep_tready_i high and rep_resync_i low, a difference U(j) - SH(j) at the start of a freely chosen cycle c is covered by accepted count reports of its kind by cycle c + 2 x N_OUTPUTS + 8 (c + 12), unless U(j) - SH(j) loses its sign first. This is stricter than section 7.5, which also cuts the obligation to the difference still standing (section 7.6 below). SH(j) and G(j) are kept by the harness from the rules of section 7.2 | bounded | 20 | smtbmc yices |
-| lc_top.report_turnover | The property of lc_top.report | bounded | 42 | abc bmc3 |
+| lc_top.report | With m_rep_tready_i high and rep_resync_i low, the count obligation of output j opened at the start of a freely chosen cycle c reaches 0 by the start of cycle c + REPORT_BOUND + 1, with REPORT_BOUND = 2 x N_OUTPUTS + 8 (c + 13). It starts at the difference U(j) - SH(j) of its kind, accepted count reports of its kind lower it, and the start of every later cycle cuts it to the difference of its kind standing then (section 7.5). SH(j) and G(j) are kept by the harness from the rules of section 7.2 | bounded | 20 | smtbmc yices |
+| lc_top.report_turnover | The property of lc_top.report in every reachable state, so also in the 42 cycles of the lc_top.turnover trace | proof | 18 | smtbmc bitwuzla |
 | lc_top.turnover | Cover: every one of the eight addresses is allocated, dequeued and freed by its release check twice | cover | 42 | smtbmc bitwuzla |
 
 The limits of lc_top.counts are kept only while the limit is unchanged,
@@ -236,12 +251,18 @@ because a write that lowers MIN, HEADROOM or SHARED_SIZE can leave a count
 above it (section 8.4). The threshold T(c) bounds SHC only at admission, and
 is not checked as a limit.
 
-The report bound is not proved. An induction run of 16 cycles, on the report
-unit before its latest update, ended in a counterexample that starts from an
-unreachable state of the report pipeline, and the bounded run of 42 cycles
-then found the failure listed under known issues below, so no strengthening
-was written. lc_top.report_turnover runs to the length of the lc_top.turnover
-trace, in which all eight cells are recycled twice.
+The report bound is proved by lc_top.report_turnover, a k-induction of 18
+cycles with the grant FIFO, shadow and report pipeline helpers of section 7.1
+and with the cuts and the length assumption of section 7.4. The run was a
+bounded check of 42 cycles, the length of the lc_top.turnover trace in which
+all eight cells are recycled twice, and it keeps its name. An induction of 16
+cycles ended in a counterexample whose first state, which the helpers did not
+exclude, held SH(0) = 14, above CELLS, and a compute stage that had already
+launched its count report while a discard difference of 9 stood. The shadow
+helpers now exclude an SH(j) above CELLS, and an induction of 16 cycles still
+ends in a counterexample of the same kind, with SH(1) = 7 and a discard
+difference of 3 left by a sent count report, so the proof keeps 18 cycles.
+lc_top.report checks the same bound from reset on the uncut design.
 
 ### 7.4 Assumptions and cut points
 
@@ -255,6 +276,7 @@ any time. No assumption on grants was needed.
 | Reset is asserted in the first cycle | |
 | An APB access phase follows a setup phase with the same address, direction, data and strobes | AMBA APB4 |
 | slot_start_i is never high in two consecutive cycles. The scheduler spaces boundaries by at least MIN_SLOT_LEN cycles | Ritzville-OCS Interface Specification, section 3.1 |
+| The queue lengths add up to at most CELLS, so that no length or count wraps in the induction. Taken in lc_top.report_turnover only | Proved by lc_top.cells (a_cells_conserved) |
 
 The cover of lc_top.turnover is searched in a plain setting, which shortens
 the search and still gives a trace of the design: no reset after the first
@@ -262,58 +284,53 @@ cycle, a request offered in every cycle, every descriptor released in its own
 cycle, m_rep_tready_i high, rep_resync_i and slot_start_i low, and APB writes
 to CTRL and FLUSH only.
 
-The proofs of lc_top.cells and lc_top.counts replace the signals of the
-following table with free values in every cycle. Each of them can then take
-every value that the design drives, so a property proved with the cuts holds
-for the design. The cuts leave out the registers, the report unit and the
-reservation tree, which the properties do not depend on. The bounded runs,
-the cover and lc_top.pause use the design uncut.
+The proofs of lc_top.cells, lc_top.counts and lc_top.report_turnover replace
+the signals of the following table with free values in every cycle. Each of
+them can then take every value that the design drives, so a property proved
+with the cuts holds for the design. The cuts leave out the registers, and
+for the cell and count proofs also the report unit and the reservation tree,
+which those properties do not depend on. lc_top.report, the cover and
+lc_top.pause use the design uncut.
 
 | Signal | Runs | Effect |
 |---|---|---|
-| Configuration bus of rz_lc_regs, except the phase | cells, counts | Any class table, SHARED_SIZE, ENABLE and settle window in any cycle |
-| Flush command | cells, counts | Flushes of any queue or output at any time, also while one runs |
+| Configuration bus of rz_lc_regs, except the phase | cells, counts, report_turnover | Any class table, SHARED_SIZE, ENABLE and settle window in any cycle |
+| Flush command | cells, counts, report_turnover | Flushes of any queue or output at any time, also while one runs |
 | Grant push from rz_lc_report | cells, counts | Grants enter the grant FIFO in any cycle |
-| min_open, shared_open and headroom_open of rz_lc_admit | cells | Any region test result, so any admission while FREE > 0 |
+| min_open, shared_open and headroom_open of rz_lc_admit | cells, report_turnover | Any region test result, so any admission while FREE > 0 |
 | reserve_clear of rz_lc_admit | counts | Any result of the FREE > R test |
+| Head stamps of the queue status bus | report_turnover | Any stamp value in a head report. The nonempty bits and head events stay uncut |
 
 ### 7.5 Results
 
 The results of `make -C dv/formal BUILD=<absolute build folder> JOBS=2 lc`
 on a shared eight-core machine are listed in the following table, with the
-wall time of each run. The target took 206 s of wall time and 305 s of
-processor time.
+time limit and the wall time of each run. The target took 348 s of wall time
+and 621 s of processor time, of which lc_top.report_turnover used 294 s. The
+bounded run of 42 cycles that it replaced took 24 s, so the manager's runs
+cost about 300 processor seconds more than before. Started alone on the same
+machine under other load, lc_top.report_turnover took 399 s of its 480 s.
 
-| Run | Status | Seconds |
-|---|---|---|
-| lc_top.cells | PASS, proof | 125 |
-| lc_top.counts | PASS, proof | 68 |
-| lc_top.turnover | PASS, cover reached in step 41 | 119 |
-| lc_top.report | PASS, bounded at 20 cycles | 19 |
-| lc_top.pause | PASS, proof | 3 |
-| lc_top.report_turnover | FAIL in step 21, known issue | 24 |
+| Run | Status | Limit (s) | Seconds |
+|---|---|---|---|
+| lc_top.report_turnover | PASS, proof | 480 | 327 |
+| lc_top.cells | PASS, proof | 480 | 121 |
+| lc_top.counts | PASS, proof | 480 | 92 |
+| lc_top.turnover | PASS, cover reached in step 41 | 480 | 124 |
+| lc_top.report | PASS, bounded at 20 cycles | 480 | 19 |
+| lc_top.pause | PASS, proof | 480 | 2 |
 
 ### 7.6 Known issues and limits
 
-lc_top.report_turnover fails in step 21, and it is listed in LC_KNOWN. The
-harness checks the earlier, stricter form of the count bound, and the trace is
-legal under section 7.5 as it now reads. In the
-trace, output 0 holds three cells with SH(0) = 0 at the start of cycle 8, and
-m_rep_tready_i stays high and rep_resync_i low through cycle 20, after a
-resync report accepted in cycle 6. Flush steps of output 0 commit in cycles 8,
-10 and 16, and further cells of output 0 commit in cycles 11 and 17, so
-U(0) - SH(0) stays positive. The arrival reports for output 0 accepted from
-cycle 8 on carry 1 in cycle 11 and 1 in cycle 17. They add up to 2 by cycle
-20, and section 7.5 asks for the 3 of the obligation of cycle 8. Each report
-carries the difference of its compute cycle, which the flushes had lowered.
-Section 7.5 was corrected on this trace: an obligation is cut at the start of
-every cycle to the difference still standing, so the flushes cut the
-obligation of cycle 8 to 1 by cycle 11, and the report of cycle 11 meets it.
-A harness with the corrected rule passed every other run, and in
-lc_top.report_turnover abc bmc3 found no counterexample up to step 25 and was
-stopped by the 480 s limit in step 26, so that harness is not in use. The
-20-cycle run lc_top.report passes with the stricter property, so the
-corrected bound holds for traces of 20 cycles.
+The Makefile lists no known issue of the manager. As a bounded run of 42
+cycles, lc_top.report_turnover failed in step 21 while the harness checked an
+earlier form of the count bound that did not cut an obligation to the
+difference still standing. In that trace flush steps of output 0 lowered
+U(0) - SH(0) from 3 to 1 before the arrival reports of cycles 11 and 17,
+which section 7.5 allows. With the rule of section 7.5 the bounded run did
+not finish within 480 s. abc bmc3 reached step 26, and smtbmc yices on the cut
+design reached step 24 in 100 s and needed about twice as long for each
+further step, so the run was made the proof of section 7.3.
 
 lc_top.report first failed at cycle 17. A cell queued for output 1 with
 SH(1) = 0 stayed unreported while a flush of output 1 ran, because the compute
@@ -321,8 +338,10 @@ stage of rz_lc_report followed grants, retirements and departures after its
 fetch but not enqueue commits (design review M5). The compute stage now
 follows enqueue commits too, and the run passes to its depth of 20 cycles.
 
-The proofs hold at the formal build only. The head report bound of section
-7.5 is not checked by the harness. The cover is reached in step 41 of the
-plain setting and in no earlier step of it, which a search from step 0 showed
-once. The run in the target checks step 41 only. The proofs read the
-ownership view of rz_lc_buffer, which the ASAP7 macro build does not have.
+The proofs hold at the formal build only. The report proof rests on the
+length assumption of section 7.4, which lc_top.cells proves with its own cuts.
+The head report bound of section 7.5 is not checked by the harness. The cover
+is reached in step 41 of the plain setting and in no earlier step of it,
+which a search from step 0 showed once. The run in the target checks step 41
+only. The proofs read the ownership view of rz_lc_buffer, which the ASAP7
+macro build does not have.
