@@ -20,6 +20,7 @@ The files are listed in the following table.
 | tb_rz_lc_gate_reset.sv | Reset testbench of the line-card manager for Icarus |
 | fakeram7_2048x39.sv | Model of the one-port RAM macro of the line-card manager |
 | fakeregfile_128x64.sv | Model of the two-port register file macro of the line-card manager |
+| lc_macros.f | The define RZ_LC_ASAP7_MACROS and both macro models, for simulations of the manager's RTL on the macros |
 
 ## 2 Running
 
@@ -148,11 +149,8 @@ The netlist holds the RAM macros as instances, so the target compiles the
 models of this folder in their place. The flow's own Verilog model of
 fakeram7_2048x39 ORs the write data into the old word, and its model of
 fakeregfile_128x64 has the pins of a one-port RAM, while the Liberty and LEF
-views have separate read and write ports with a bit mask. The models follow
-the Liberty pins. A read returns the word as it was before the clock edge,
-and the output is X after an edge at which the macro was not enabled. In the
-register file a bit written at the same edge as it is read reads X, and an
-unknown enable, address or mask bit leaves the bits it may have written X.
+views have separate read and write ports with a bit mask. The models of
+this folder follow the Liberty and LEF views and are described in section 7.
 
 The reset testbench checks the following control outputs in every cycle
 after the first clock edge: s_enq_tready_o, m_enq_rsp_valid_o, pause_o,
@@ -205,7 +203,106 @@ The testbench and reference model changed after the build, and the hand
 runs used the built testbench with the newer trace check. The routed netlist
 has not been simulated.
 
-## 7 Known Issues
+These results were taken with earlier macro models, which took the write mask
+of the register file as active high. The current models leave the mask
+polarity unknown unless a plusarg assumes it (section 7.2). With the current
+models the reset check was run again in Icarus on a small-build netlist of
+`make pnr-lc` that holds the register file, with the results in the
+following table. The Verilator top-level test was not run again.
+
+| Plusargs of the reset runs | Reset of 1 cycle | Reset of 8 cycles |
+|---|---|---|
+| None | FAIL, ERR_STATUS and FREE_CELLS read X at cycles 393 and 395 | FAIL, as for 1 cycle |
+| +FAKEREGFILE_WMASK=active_high | Pass | Pass |
+| +FAKEREGFILE_WMASK=active_high +FAKEREGFILE_SAME_WORD=masked_bits | Pass | Pass |
+
+Each of these runs had idle data at 0 and took 23 to 30 s.
+
+## 7 Macro Models
+
+The macro models are written from the Liberty (lib/NLDM) and LEF views of
+the macros in the flow's ASAP7 platform. They serve the netlist simulation of
+section 6 and the macro build of the manager's RTL, in which rz_lc_ram and
+rz_lc_regfile instantiate the macros under the define RZ_LC_ASAP7_MACROS.
+
+### 7.1 Macro Views
+
+The views give the facts in the following table. The LEF views give the same
+pin names and directions as the Liberty views, and nothing about function.
+
+| Item | fakeram7_2048x39 | fakeregfile_128x64 |
+|---|---|---|
+| Size | 2,048 words of 39 bits | 128 words of 64 bits |
+| Pins | clk, ce_in, we_in, addr_in[10:0], wd_in[38:0], rd_out[38:0] | rclk, ren_in, raddr_in[6:0], rdata_out[63:0], wclk, wen_in, waddr_in[6:0], wdata_in[63:0], wmask_in[63:0] |
+| Clocks | clk, with setup and hold of every input to its rising edge | rclk for ren_in and raddr_in, wclk for wen_in, waddr_in, wdata_in and wmask_in, with setup and hold to the rising edge |
+| Read | rd_out is timed from the rising edge of clk (0.218 ns) and reads the word of addr_in | rdata_out is timed from the rising edge of rclk (0.218 ns) and reads the word of raddr_in |
+| Write | wd_in is written to the word of addr_in on clk | wdata_in and wmask_in are written to the word of waddr_in on wclk |
+| Minimum period | 0.157 ns | 0.157 ns for each clock |
+
+A read therefore has a latency of one edge: the address is taken at an edge
+and the data follows that edge. The views do not state the following:
+
+- the polarity of ce_in, we_in, ren_in and wen_in
+- the polarity of wmask_in
+- rd_out after an edge at which we_in is high
+- a read of the word that is written at the same edge
+- the output after an edge without a read
+- the contents at power-up
+- how rclk and wclk relate.
+
+### 7.2 Model Behaviour
+
+The models behave as given in the following table. An unknown value is X in
+Icarus. Verilator has two states and would give an X constant one random
+value for the whole run, so there an unknown word takes a fresh random value
+at each edge. A design that uses such a value then fails with high
+probability, not with certainty.
+
+| Case | Model |
+|---|---|
+| ce_in, we_in, ren_in and wen_in | Active high, as their names carry no low-active suffix |
+| Output after an edge without a read, or with an unknown enable or address | Unknown |
+| rd_out after an edge with we_in high | Unknown |
+| Write of fakeram7_2048x39 | The whole word |
+| Polarity of wmask_in | Unknown by default, so a bit that the write may change becomes unknown unless its data equals the old value |
+| Read of the word written at the same edge | The whole word is unknown by default |
+| Write with an unknown address | Every word becomes unknown |
+| Contents at power-up | Unknown |
+| rclk and wclk | One clock, as the manager connects them |
+
+The register file model takes the plusargs in the following table. Any other
+value stops the simulation with an error.
+
+| Plusarg | Values | Default | Effect |
+|---|---|---|---|
+| FAKEREGFILE_WMASK | unknown, active_high, active_low | unknown | Polarity of wmask_in |
+| FAKEREGFILE_SAME_WORD | word, masked_bits | word | On a read of the word written at the same edge, masked_bits leaves only the bits that the write may change unknown |
+
+### 7.3 Unit Testbenches
+
+The buffer and queue unit testbenches of dv/lc_unit hold rz_lc_regfile and
+rz_lc_ram. Beside their behavioural runs, they run on the macro models
+through tb_rz_lc_buffer_macros.f and tb_rz_lc_queue_macros.f, which add
+lc_macros.f. The ownership view of rz_lc_buffer reads the array of the
+behavioural model, so the buffer checker leaves out a_owned and
+a_free_not_owned in the macro build. The register file runs pass
++FAKEREGFILE_WMASK=active_high and +FAKEREGFILE_SAME_WORD=masked_bits, the
+two assumptions of rz_lc_buffer. Two runs marked known_issue drop one
+assumption each (section 8).
+
+The runs of lc_tests.txt are listed in the following table.
+
+| Test | Build | Seed | Result |
+|---|---|---|---|
+| buffer_hazards_macro | small, large | close_calls | Pass |
+| buffer_words_macro | small, large | every_word | Pass |
+| buffer_hazards_macro_same_word | small | close_calls | Known issue, without FAKEREGFILE_SAME_WORD |
+| buffer_hazards_macro_mask | small | close_calls | Known issue, without FAKEREGFILE_WMASK |
+| queue_hazards_macro | small, large | base | Pass |
+| queue_random_many_macro | small | granite_ridge | Pass |
+| queue_random_few_macro | large | harbor_light | Pass |
+
+## 8 Known Issues
 
 - A reset of one cycle leaves s_rep_tready_o unknown. The change flags of the
   VOQ rows (flip-flops g_row[i].u_row.changed_q in rz_voq_state) have no reset.
@@ -216,3 +313,19 @@ has not been simulated.
   value stays in the sorter for the whole run. A reset of two cycles passes the
   check (GATE_RESETS=2). Either the flags get a reset, or section 12 of the
   Interface Specification states a minimum reset length.
+- rz_lc_buffer relies on two properties of fakeregfile_128x64 that the
+  macro's views do not state, and it fails on the model without them. The
+  first is an active-high wmask_in. Without FAKEREGFILE_WMASK the testbench
+  of buffer_hazards_macro_mask finds at cycle 69 that the release of address
+  6, which was dequeued, is reported as an error, because the set of bit 6
+  may have left the bit unwritten. The reset check of `make gate-lc` fails
+  for the same reason. The second is that a read of a word written at the
+  same edge loses only the written bits. The release check reads the word of
+  its address in the cycle in which a set writes another bit of that word,
+  and uses the bit it reads. Without FAKEREGFILE_SAME_WORD the testbench of
+  buffer_hazards_macro_same_word finds at cycle 162 that the release of
+  address 5, which was dequeued, is reported as an error, because the set of
+  address 9 wrote word 0 at the edge of the check read. In both runs the
+  register file checker (a_read_data) stops the run first, at cycle 43. The
+  mask polarity must be confirmed for the macro, and the release check must
+  not use a word read at the edge of a write to it.
