@@ -195,15 +195,18 @@ module rz_lc_buffer_checker
   a_ram_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_count_i <= CNT_W'(CELLS));
 
+  a_depart_not_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      depart_valid_i |-> !free_shadow[depart_addr_i]);
+
+`ifndef RZ_LC_ASAP7_MACROS
+  // The macro build has no ownership view, so these two are left out there
   a_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owned_i == owned_shadow);
 
   a_free_not_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_shadow & owned_i) == '0);
-
-  a_depart_not_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      depart_valid_i |-> !free_shadow[depart_addr_i]);
+`endif
 
   // ---------------------------------------------------------------------------
   // Ownership pipeline
@@ -317,7 +320,11 @@ bind rz_lc_buffer rz_lc_buffer_checker #(
     .release_error_i  (events.release_error),
     .release_count_i  (release_count),
     .release_pop_i    (release_pop),
+`ifdef RZ_LC_ASAP7_MACROS
+    .owned_i          ('0),
+`else
     .owned_i          (owned),
+`endif
     .join_cell_i      (join_cell),
     .word_valid_i     (word_valid),
     .set_valid_i      (set_valid_q),
