@@ -66,7 +66,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 40
+# At 40 % the layout build's core would be shorter than the RAM macro, so
+# that build is placed at 25 %.
+export CORE_UTILIZATION  = $(if $(filter layout,$(LC_SIZE)),25,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
