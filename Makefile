@@ -326,7 +326,7 @@ pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
 # Line-card manager: the large build synthesized and timed whole, unit by unit,
-# or as a top over unit timing models, and the small build laid out with its
+# or as a top over unit timing models, and the layout build laid out with its
 # RAM macros
 .PHONY: synth-lc synth-lc-units synth-lc-top pnr-lc
 

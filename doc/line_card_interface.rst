@@ -47,24 +47,25 @@ rz_lc_ram      One-port RAM wrapper
 
 The builds differ only in parameters. Every parameter is a power of two, so
 every index that fits its field names a real output, class, source, queue or
-address. The parameters and the widths derived from them are listed in the
-following table.
+address. The layout build keeps the small build's 1,024 cells with fewer
+outputs, classes and sources, and is used only for layout. The parameters
+and the widths derived from them are listed in the following table.
 
-==========  =====  =====  ======  ==============================================
-Parameter   Large  Small  Formal  Meaning
-==========  =====  =====  ======  ==============================================
-N_OUTPUTS   64     16     2       Scheduler outputs
-N_CLASSES   8      8      2       Traffic classes
-N_SOURCES   8      4      2       Ingress sources of the line card
-CELLS       8192   1024   8       Buffer cells
-N_QUEUES    512    128    4       N_OUTPUTS x N_CLASSES
-N_PGS       64     32     4       N_SOURCES x N_CLASSES
-OUTPUT_W    6      4      1       clog2(N_OUTPUTS)
-CLASS_W     3      3      1       clog2(N_CLASSES)
-SOURCE_W    3      2      1       clog2(N_SOURCES)
-ADDR_W      13     10     3       Cell address width, clog2(CELLS)
-CNT_W       14     11     4       Width of counts that can reach CELLS, ADDR_W + 1
-==========  =====  =====  ======  ==============================================
+==========  =====  =====  ======  ======  ==============================================
+Parameter   Large  Small  Formal  Layout  Meaning
+==========  =====  =====  ======  ======  ==============================================
+N_OUTPUTS   64     16     2       4       Scheduler outputs
+N_CLASSES   8      8      2       4       Traffic classes
+N_SOURCES   8      4      2       2       Ingress sources of the line card
+CELLS       8192   1024   8       1024    Buffer cells
+N_QUEUES    512    128    4       16      N_OUTPUTS x N_CLASSES
+N_PGS       64     32     4       8       N_SOURCES x N_CLASSES
+OUTPUT_W    6      4      1       2       clog2(N_OUTPUTS)
+CLASS_W     3      3      1       2       clog2(N_CLASSES)
+SOURCE_W    3      2      1       1       clog2(N_SOURCES)
+ADDR_W      13     10     3       10      Cell address width, clog2(CELLS)
+CNT_W       14     11     4       11      Width of counts that can reach CELLS, ADDR_W + 1
+==========  =====  =====  ======  ======  ==============================================
 
 The following constants are the same in every build.
 
@@ -76,7 +77,7 @@ GRANT_FIFO_DEPTH    4              Grants waiting for their dequeue
 RELEASE_FIFO_DEPTH  4              Releases waiting for their check
 CFG_SETTLE          8              Settle cycles after a class-table or SHARED_SIZE write
 ENQ_RSP_LATENCY     2              Cycles from enqueue acceptance to response
-REPORT_BOUND        2N_OUTPUTS+8   Report bound in cycles (136, 40 and 12 cycles)
+REPORT_BOUND        2N_OUTPUTS+8   Report bound in cycles (136, 40, 12 and 16 cycles in the large, small, formal and layout builds)
 ==================  =============  ============================================
 
 2 Ports
@@ -565,8 +566,8 @@ Head         HEAD_BOUND =        A head report owed at the start of c is sent
                                  dropped earlier
 ===========  ==================  ============================================
 
-HEAD_BOUND is 48 cycles in the small build, 144 in the large build and 20 in
-the formal build.
+HEAD_BOUND is 48 cycles in the small build, 144 in the large build, 20 in
+the formal build and 24 in the layout build.
 
 Every cycle c in which U(j) differs from SH(j) is a count obligation of its
 own, of the kind of the difference (arrival when U(j) > SH(j), discard when
@@ -650,9 +651,9 @@ Offset   Name          Access  Reset       Fields
 0x280    class drops   RO      0           Section 8.6
 =======  ============  ======  ==========  ====================================================
 
-PARAM reads 0x0D080840 in the large build, 0x0A040810 in the small build and
-0x03020202 in the formal build. A read of COMMAND or FLUSH returns 0 without
-an error.
+PARAM reads 0x0D080840 in the large build, 0x0A040810 in the small build,
+0x03020202 in the formal build and 0x0A020404 in the layout build. A read of
+COMMAND or FLUSH returns 0 without an error.
 
 8.3 Class table
 ---------------

@@ -210,9 +210,10 @@ synth-lc-top: $(addprefix lc-model-,$(LC_UNITS))
 # -----------------------------------------------------------------------------
 # Layout at reduced size with the RAM macros, both corners
 # -----------------------------------------------------------------------------
-# The small build synthesizes to about 110,000 cells, past the 40,000 that a
-# layout here takes whole, so the layout build keeps the small build's RAMs
-# and buffer depth with 4 outputs, 4 classes and 2 sources.
+# The small build synthesizes to about 110,000 cells, past the limit of 40,000
+# above which a design is laid out at reduced size, so the layout build keeps
+# the small build's RAMs and buffer depth with 4 outputs, 4 classes and 2
+# sources.
 pnr-lc:
 	$(call snapshot,$(LC_PNR_DIR)/src,$(LC_RTL_LIST))
 	$(LC_FLOW) WORK_HOME=$(LC_PNR_DIR) SRC_ROOT=$(LC_PNR_DIR)/src LC_SIZE=$(LC_PNR_SIZE) $(LC_PNR_STEP)

@@ -66,10 +66,12 @@ release 1.0. Its section below gives what it does and what has been measured.
 
 ## Layout
 
+The repository is laid out in the following folders.
+
 | Folder | Contents |
 |---|---|
-| rtl/ | Package, interfaces, units and top (rz_top); file lists rz_files.f (sources), rz_large.f, rz_small.f, rz_formal.f (builds at N = 64, 16, 4) and rz_assert.f (checkers and binds in rtl/assert); Verilator lint waivers (rtl/lint). The line-card manager's files start with rz_lc_, with its file lists rz_lc_files.f, rz_lc_large.f, rz_lc_small.f, rz_lc_formal.f and rz_lc_assert.f |
-| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants and their equivalence proofs (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test and coverage scripts (dv/scripts), test lists and hand-written traces (dv/tests/cases); for the line-card manager its unit testbenches (dv/lc_unit), top-level testbench (dv/lc_tb), reference model (dv/model/rz_lc_model.py) and the system test of the scheduler with four managers (dv/sys_tb) |
+| rtl/ | Package, interfaces, units and top (rz_top). The file lists are rz_files.f (sources), rz_large.f, rz_small.f and rz_formal.f (builds at N = 64, 16 and 4) and rz_assert.f (checkers and binds in rtl/assert). Verilator lint waivers are in rtl/lint. The line-card manager's files start with rz_lc_, and its file lists are rz_lc_files.f, rz_lc_large.f, rz_lc_small.f, rz_lc_formal.f, rz_lc_layout.f (layout only) and rz_lc_assert.f |
+| dv/ | Unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), SymbiYosys harnesses (dv/formal), mutants and their equivalence proofs (dv/mutants), gate-level testbench (dv/gate), coverage exclusions (dv/coverage), test and coverage scripts (dv/scripts), and test lists and hand-written traces (dv/tests/cases). The line-card manager has its own unit testbenches (dv/lc_unit), top-level testbench (dv/lc_tb) and reference model (dv/model/rz_lc_model.py). dv/sys_tb holds the system test of the scheduler with four managers |
 | doc/ | Interface specifications of both blocks, design review, test plan |
 | sw/ | C register headers of both blocks |
 | syn/ | OpenROAD flow configurations of both blocks, constraints, the unit merge script, the report script and the scripts of the whole-design timing over unit timing models |
@@ -109,7 +111,7 @@ run.
 | make synth | Whole-design timing of the scheduler's large build: each unit synthesized on its own, a Liberty timing model written of each, and the top timed at the slow corner with the models in place of the units (make synth-units: each unit's own report) |
 | make synth-lc | OpenROAD flow synthesis and timing of the line-card manager's large build whole, with its RAM macros |
 | make synth-lc-units, make synth-lc-top | Each unit of the manager's large build synthesized and timed on its own, and the top timed at the slow corner over Liberty timing models of the units |
-| make pnr-lc | Layout of the line-card manager's small build at both corners |
+| make pnr-lc | Layout of the line-card manager's layout build (4 outputs, 4 classes, 2 sources, 1,024 cells) with its RAM macros, at both corners |
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
 | make gate-lc | The same for the manager, on the small-build netlist of make pnr-lc, with simulation models of its RAM macros |
@@ -261,9 +263,12 @@ address the manager hands out, reads it at the address of its dequeue
 descriptor, and gives the address back with a release. The large build has
 64 outputs, 8 traffic classes, 8 sources and 8,192 cells (512 queues, 64
 priority groups), and the small build 16 outputs, 8 classes, 4 sources and
-1,024 cells. The enqueue and dequeue sides each run one operation every
-second cycle, in alternate cycles, so one-port RAMs serve the link and free
-lists.
+1,024 cells. The layout build (rtl/rz_lc_layout.f) has 4 outputs, 4
+classes, 2 sources and 1,024 cells with the small build's RAM macros, and
+exists for layout (make pnr-lc). It is neither linted nor simulated, except
+for the gate-level runs of make gate-lc on its netlist. The enqueue and
+dequeue sides each run one operation every second cycle, in alternate
+cycles, so one-port RAMs serve the link and free lists.
 
 ```
  s_enq_* ──► rz_lc_admit ── admitted cell ──► rz_lc_queue ◄── dequeue ── rz_lc_dequeue ◄── grant_* (via rz_lc_report)
