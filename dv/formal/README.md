@@ -80,7 +80,8 @@ occur. Each harness has its own task, and every cover must be reached from
 reset within the depth of the task. The flag task reaches a flag set by the
 sweep, a wait for the backlog and a snapshot inside an open window at K = 6.
 A window with two counted snapshots needs more than 110 cycles from reset and
-is not covered within the time limit.
+is not covered within the time limit. This was found when the flag cover was
+written and has not been tried since.
 
 ## 4 Assumptions
 
@@ -157,13 +158,14 @@ issue of the scheduler.
 
 ## 6 Results
 
-Every proof run passes. Before error_timing became a proof, with two jobs on a shared eight-core machine the
-whole set took 278 s of wall time (make formal with JOBS=2). The longest runs
-were greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s.
-The set has not been timed with four jobs since the sorter and register runs
-were added. The three flag_deadline tasks took 32 s to 52 s each when run
-alone, three at a time, and the whole set has not been timed since they were
-added.
+Every proof run of the scheduler passes. The times below predate the
+flag_deadline tasks, the response and counters tasks of registers.sby, the
+error_timing proof and the line-card runs, and the whole set has not been
+timed since. With two jobs on a shared eight-core machine the set then took
+278 s of wall time (make formal with JOBS=2). The longest runs were
+greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s. The
+three flag_deadline tasks took 32 s to 52 s each when run alone, three at a
+time.
 
 ## 7 Line-Card Manager
 
@@ -176,7 +178,7 @@ and for a queued cell its queue, its source and its rank, the number of cells
 ahead of it in its queue. The model follows the enqueue commit, the departure
 and the release check inside the block, and the properties compare the
 block's own books with it. Section numbers in this chapter refer to the
-Line-Card Manager Interface Specification.
+Ritzville-OCS Line-Card VOQ Manager Interface Specification.
 
 The harness also asserts the invariants that make the induction close at one
 cycle. They are proved with the properties, and they are listed in the
