@@ -5,26 +5,25 @@ Design Review
 1 Scope
 =======
 
-The plan of the block was reviewed before any design work by reviewers who
-had only the requirements and the plan. Each worked concrete cases through
-the plan step by step and reported only faults that a case could show. A
-second review of the plan added six cases later. The plan was fixed for every
-finding, and the specification carries the result.
+The design of the block was checked before the RTL was written by working
+concrete cases through it step by step, from the requirements alone. Only
+faults that a case could show are listed. Rows R1 to R13 come from these
+cases, and rows S1 to S6 from six cases added later. The design was changed
+for every finding, and the specification carries the result.
 
 2 Findings
 ==========
 
-The findings of both reviews are listed in the following table with the test
-or run that covers each. Severity is high where the case loses cells, starves
-a queue or stops the switch, and medium where it breaks a budget or wastes
-fabric time. Rows D1 to D4 come from a later reading of the RTL and from the
-register proofs, and were reviewed the same way. Rows D5 to D11 come from the
-release work: the flag deadline worked through on paper, the register tests
-and proofs, and the synthesis of the per-port modules. Rows from D12 on come
-from the remaining release work: the error and counter timing read against
-the ports, the iterative matcher's timing at N = 64 and a review of the
-sequencer where requests meet. Each was checked with its failing case, and
-none had a separate review. Section numbers refer to the Interface
+The findings are listed in the following table with the test or run that
+covers each. Severity is high where the case loses cells, starves a queue or
+stops the switch, and medium where it breaks a budget or wastes fabric time.
+Rows D1 to D4 come from a later reading of the RTL and from the register
+proofs. Rows D5 to D11 come from the flag deadline worked through on paper,
+the register tests and proofs, and the synthesis of the per-port modules.
+Rows from D12 on come from the error and counter timing read against the
+ports, the iterative matcher's timing at N = 64 and a reading of the
+sequencer where requests meet. Each of the D rows was checked with its
+failing case. Section numbers refer to the Ritzville-OCS Interface
 Specification.
 
 .. list-table::
@@ -122,8 +121,8 @@ Specification.
      - Sorter unit test (two-stage insert at one entry per cycle); timing by make synth-units
    * - R11
      - Asynchronous mode at N 64 and load 0.9 leaves about 4.5 % of outputs
-       free, so a released input's first request usually fails. The plan's
-       seven cycles counted only a granted request.
+       free, so a released input's first request usually fails. The earlier
+       budget of seven cycles counted only a granted request.
      - Medium
      - The rematch figure is release to decision of the released input's
        first round, within 8 cycles. The release-to-lock distribution in slots
@@ -135,8 +134,9 @@ Specification.
      - Medium
      - Stamp keys remove the age subtractors and one tree bank serves grant
        and accept. Layout runs at reduced size or unit by unit.
-     - make synth-units at N = 64. make pnr at N = 4 has not been run on this
-       release's RTL
+     - make synth-units at N = 64. make pnr at N = 4, whose run predates the
+       register unit's last change (every error counter takes the counter
+       clear at its cycle at the ports)
    * - R13
      - Throughput at N 64 from empty VOQs needed about 74 frames, and the
        asynchronous delay at N 64 about 3.7 million cycles, over the CI time.
@@ -338,8 +338,9 @@ Specification.
        after a frame boundary or a write with the scheduler disabled, but no
        multicycle exception is taken for it. These chains are timed only in
        the N = 4 layout of the whole design.
-     - make pnr at N = 4. A Yosys query of the formal build, which is not
-       kept, listed every unit input with a combinational path to an output
+     - make pnr at N = 4. A Yosys query of the formal build, which has no
+       make target and was run once, listed every unit input with a
+       combinational path to an output
    * - D16
      - A COMMAND.RESEND write completing in the last cycle of a slot. Its
        pulse reached the fabric control in the boundary cycle, where only the
@@ -436,19 +437,20 @@ Specification.
 3 Line-Card VOQ Manager
 =======================
 
-The plan of the line-card VOQ manager was reviewed before any design work by
-one reviewer who had only the requirements, the plan, and the report and
-grant rules of the scheduler (Interface Specification, sections 4 and 6). The
-budgets were recomputed, for the report bound, the grant-to-descriptor
-latency, the port use of the link RAM and the free-list RAM, and the
-admission and class-selection paths, with no fault found. The findings are
-listed in the following table with the test that covers each. Section numbers
-refer to the Line-Card VOQ Manager Interface Specification.
+The design of the line-card VOQ manager was checked in the same way before
+its RTL was written, from the requirements and the report and grant rules of
+the scheduler (Ritzville-OCS Interface Specification, sections 4 and 6).
+Rows L1 to L5 come from that check. The budgets were recomputed for the
+report bound, the grant-to-descriptor latency, the port use of the link RAM
+and the free-list RAM, and the admission and class-selection paths, with no
+fault found. The findings are listed in the following table with the test
+that covers each. Section numbers refer to the Ritzville-OCS Line-Card VOQ
+Manager Interface Specification.
 
 Rows from M1 on are faults found while the manager was integrated with its
-testbenches, its proofs and the scheduler. Rows from C1 on come from a code
-review of the landed RTL, tests and proofs, and from the runs that followed
-it. None had a separate review, and severity is rated as in section 2.
+testbenches, its proofs and the scheduler. Rows from C1 on come from a
+reading of the RTL, tests and proofs, and from the runs that followed it.
+Severity is rated as in section 2.
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +609,9 @@ it. None had a separate review, and severity is rated as in section 2.
      - Synthesis of the large build. The 8,192 ownership bits of
        rz_lc_buffer sat in flip-flops, each written through two address
        compares and read through an 8,192-to-1 multiplexer in the release
-       check, and mapping the unit had not finished after two hours.
+       check. In make synth-lc of the large build, on a shared machine,
+       the mapping of the unit had not finished after two hours when the
+       run was stopped.
      - High, the large build could not be synthesized
      - The ownership bits are in a two-port register file (rz_lc_regfile,
        one fakeregfile_128x64 in the large build) with a valid flip-flop per
