@@ -368,8 +368,8 @@ Specification.
 
 The unit testbenches drive rz_lc_queue, rz_lc_report, rz_lc_admit,
 rz_lc_buffer and rz_lc_regs through their interfaces and compare each with a
-cycle model of their own. rz_lc_dequeue has no unit testbench and is
-exercised through the top testbench only.
+cycle model of their own. rz_lc_dequeue has no unit testbench and is tested
+through the top testbench and the system tests.
 
 The top testbench drives the flat ports of rz_lc_top. Its datapath model
 sends cells from the sources, sees pause_o PAUSE_DELAY cycles late (4 unless
@@ -692,7 +692,7 @@ check that measures it in make test, or with the target that would.
 ----------------
 
 The cover properties of the manager's checkers are listed in the following
-table. rz_lc_buffer_checker and rz_lc_regs_checker define none. make coverage
+table. rz_lc_regs_checker defines none. make coverage
 merges the data of the manager's tests in lc_tests.txt apart from the
 scheduler's, and the manager must reach 90 % line and branch coverage and
 hit every cover property, as in section 4.2. The system tests are not counted
@@ -707,6 +707,13 @@ c_drop_headroom_full       rz_lc_admit     A response with reason HEADROOM_FULL
 c_drop_shared_limit        rz_lc_admit     A response with reason SHARED_LIMIT
 c_pause_rise               rz_lc_admit     A pause_o bit rises
 c_reserve_refused          rz_lc_admit     FREE <= R while SH_USED is below SHARED_SIZE
+c_forward                  rz_lc_buffer    A release check takes its bit from the forwarded set
+c_read_meets_set           rz_lc_buffer    A check read and an ownership set meet on one word
+c_first_set_of_word        rz_lc_buffer    A set to a word that is not yet valid
+c_check_meets_set          rz_lc_buffer    A release check of the address that departs in that cycle
+c_every_word               rz_lc_buffer    Every word of the ownership register file is valid
+c_read_after_write         rz_lc_regfile   A read returns bits that were written before it
+c_collision                rz_lc_regfile   A read and a write of the same word in one cycle
 c_refill_after_last_cell   rz_lc_queue     An enqueue to the queue whose last cell was just dequeued
 c_append_after_dequeue     rz_lc_queue     An enqueue to a queue just dequeued and not emptied
 c_fifo_full                rz_lc_dequeue   The grant FIFO is full
