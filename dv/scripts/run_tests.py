@@ -10,7 +10,7 @@
 
 Unit and top tests are scheduler tests, built from its file lists with
 -GN_PORTS. An lc test is a line-card manager test, built from
-rtl/rz_lc_<build>.f (small, large or formal), whose -G lines set the
+rtl/rz_lc_<build>.f (small, large, formal or layout), whose -G lines set the
 testbench's parameters. A test passes when the simulator exits 0 and prints
 'TEST PASSED'. A top test must also pass the reference model's trace check,
 and an lc test of tb_rz_lc_top the manager's trace check. A test marked
@@ -78,7 +78,7 @@ MUTANT_FLAGS = ["-fno-dfg"]
 MUTANT_CXX_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 TOP_TB = "tb_rz_top"
 TOP_TB_F = "dv/tb/files.f"
-LC_BUILDS = ("small", "large", "formal")
+LC_BUILDS = ("small", "large", "formal", "layout")
 LC_TRACE_TB = "tb_rz_lc_top"
 LC_TRACE_CHECK = "dv/model/check_lc_trace.py"
 # Guard against a hung simulator only, far above the longest run on a loaded
