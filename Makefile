@@ -392,26 +392,32 @@ gate:
 	fi; \
 	exit $$failed
 
-# The line-card manager's small-build netlist, synthesized by make pnr-lc,
-# runs the same two checks, with macro models of dv/gate in place of the RAMs
-# and dv/model/check_lc_trace.py as the trace check.
-GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/small_pnr/results/asap7/rz_lc_small/base/1_2_yosys.v
-GATE_LC_TEST    ?= fill_and_grant_consecutive
+# The line-card manager's netlist of build GATE_LC_SIZE, synthesized by make
+# pnr-lc, runs the same two checks, with macro models of dv/gate in place of
+# the RAMs and dv/model/check_lc_trace.py as the trace check. Both testbenches
+# take the build's parameters from the -G lines of its rtl/rz_lc_<size>.f.
+GATE_LC_SIZE    ?= layout
+GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/$(GATE_LC_SIZE)_pnr/results/asap7/rz_lc_$(GATE_LC_SIZE)/base/1_2_yosys.v
+GATE_LC_TEST    ?= same_queue_append_dequeue
 GATE_LC_SEED    ?= amber_fox
-GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc
+GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc_$(GATE_LC_SIZE)
 GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv
+GATE_LC_PARAMS   = $(filter -G%,$(shell cat rtl/rz_lc_$(GATE_LC_SIZE).f 2>/dev/null))
 
 .PHONY: gate-lc
 
 gate-lc:
 	@test -n "$(FLOW_HOME)" || { echo "gate-lc: FAIL, FLOW_HOME is not set"; exit 1; }
 	@test -f "$(GATE_LC_NETLIST)" || { echo "gate-lc: FAIL, no netlist at $(GATE_LC_NETLIST)"; exit 1; }
+	@test -n "$(GATE_LC_PARAMS)" \
+	  || { echo "gate-lc: FAIL, no -G parameters in rtl/rz_lc_$(GATE_LC_SIZE).f"; exit 1; }
 	@mkdir -p $(GATE_LC_DIR)/reset $(GATE_LC_DIR)/top/run
 	iverilog -g2012 -s tb_rz_lc_gate_reset -o $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp \
+	  -DGATE_LEVEL $(patsubst -G%,-Ptb_rz_lc_gate_reset.%,$(GATE_LC_PARAMS)) \
 	  -c dv/gate/cells.f $(GATE_LC_MODELS) $(GATE_LC_NETLIST) dv/gate/tb_rz_lc_gate_reset.sv
 	$(VERILATOR) $(VL_GATE_FLAGS) rtl/rz_lc_pkg.sv -f dv/lc_tb/files.f -f dv/gate/cells.f \
-	  $(GATE_LC_MODELS) $(GATE_LC_NETLIST) --top-module tb_rz_lc_top --Mdir $(GATE_LC_DIR)/top \
-	  -o tb_rz_lc_top > $(GATE_LC_DIR)/top/build.log 2>&1 \
+	  $(GATE_LC_MODELS) $(GATE_LC_NETLIST) --top-module tb_rz_lc_top $(GATE_LC_PARAMS) \
+	  --Mdir $(GATE_LC_DIR)/top -o tb_rz_lc_top > $(GATE_LC_DIR)/top/build.log 2>&1 \
 	  || { echo "gate-lc: FAIL, see $(GATE_LC_DIR)/top/build.log"; exit 1; }
 	@failed=0; \
 	for cycles in $(GATE_RESETS); do \

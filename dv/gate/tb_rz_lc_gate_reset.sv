@@ -2,24 +2,26 @@
 // tb_rz_lc_gate_reset.sv : Manager netlist reset from unknown state
 // =============================================================================
 
-module tb_rz_lc_gate_reset;
+module tb_rz_lc_gate_reset #(
+    parameter int N_OUTPUTS = 16,
+    parameter int N_CLASSES = 8,
+    parameter int N_SOURCES = 4,
+    parameter int CELLS     = 1024
+);
 
   timeunit 1ns; timeprecision 10ps;
 
   // ---------------------------------------------------------------------------
   // Build and datasheet values
   // ---------------------------------------------------------------------------
-  localparam int N_OUTPUTS = 16;
-  localparam int N_CLASSES = 8;
-  localparam int N_SOURCES = 4;
-  localparam int CELLS = 1024;
-  localparam int OUTPUT_W = 4;
-  localparam int CLASS_W = 3;
-  localparam int SOURCE_W = 2;
-  localparam int ADDR_W = 10;
+  localparam int OUTPUT_W = $clog2(N_OUTPUTS);
+  localparam int CLASS_W = $clog2(N_CLASSES);
+  localparam int SOURCE_W = $clog2(N_SOURCES);
+  localparam int ADDR_W = $clog2(CELLS);
   localparam int N_PGS = N_SOURCES * N_CLASSES;
   localparam int STAMP_W = 17;
   localparam int APB_ADDR_W = 12;
+  localparam int CHECK_W = (N_PGS > 32) ? N_PGS : 32;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_PARAM = 12'h004;
@@ -29,7 +31,8 @@ module tb_rz_lc_gate_reset;
   localparam logic [APB_ADDR_W-1:0] REG_UNMAPPED = 12'hFFC;
 
   localparam logic [31:0] ID_VALUE = 32'h4C43_0100;
-  localparam logic [31:0] PARAM_VALUE = 32'h0A04_0810;
+  // PARAM fields from bit 31: log2(CELLS), N_SOURCES, N_CLASSES, N_OUTPUTS
+  localparam logic [31:0] PARAM_VALUE = {8'(ADDR_W), 8'(N_SOURCES), 8'(N_CLASSES), 8'(N_OUTPUTS)};
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [2:0] KIND_RESYNC = 3'd3;
 
@@ -100,7 +103,15 @@ module tb_rz_lc_gate_reset;
   logic                  rep_resync;
   wire                   irq;
 
-  rz_lc_top u_dut (
+  // A netlist has the build folded in and no parameter left to set
+  rz_lc_top #(
+`ifndef GATE_LEVEL
+      .N_OUTPUTS(N_OUTPUTS),
+      .N_CLASSES(N_CLASSES),
+      .N_SOURCES(N_SOURCES),
+      .CELLS    (CELLS)
+`endif
+  ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .paddr_i           (paddr),
@@ -204,14 +215,15 @@ module tb_rz_lc_gate_reset;
   endfunction
 
   // Every bit of a control output must be 0 or 1
-  function automatic void expect_known(string name, logic [31:0] value, int width);
+  function automatic void expect_known(string name, logic [CHECK_W-1:0] value, int width);
     for (int b = 0; b < width; b++) begin
       if (value[b] !== 1'b0 && value[b] !== 1'b1)
         fail($sformatf("%s bit %0d is %b", name, b, value[b]));
     end
   endfunction
 
-  function automatic void expect_value(string name, logic [31:0] value, logic [31:0] expected);
+  function automatic void expect_value(string name, logic [CHECK_W-1:0] value,
+                                       logic [CHECK_W-1:0] expected);
     if (value !== expected) fail($sformatf("%s is 0x%0h, expected 0x%0h", name, value, expected));
   endfunction
 
@@ -324,7 +336,7 @@ module tb_rz_lc_gate_reset;
       // Control outputs
       expect_known("s_enq_tready_o", 32'(s_enq_tready), 1);
       expect_known("m_enq_rsp_valid_o", 32'(m_enq_rsp_valid), 1);
-      expect_known("pause_o", 32'(pause), N_PGS);
+      expect_known("pause_o", CHECK_W'(pause), N_PGS);
       expect_known("m_deq_valid_o", 32'(m_deq_valid), 1);
       expect_known("s_rel_tready_o", 32'(s_rel_tready), 1);
       expect_known("m_rep_tvalid_o", 32'(m_rep_tvalid), 1);
@@ -357,7 +369,7 @@ module tb_rz_lc_gate_reset;
         expect_value("m_enq_rsp_valid_o in reset", 32'(m_enq_rsp_valid), 32'h0);
         expect_value("m_deq_valid_o in reset", 32'(m_deq_valid), 32'h0);
         expect_value("m_rep_tvalid_o in reset", 32'(m_rep_tvalid), 32'h0);
-        expect_value("pause_o in reset", 32'(pause), 32'h0);
+        expect_value("pause_o in reset", CHECK_W'(pause), '0);
         expect_value("irq_o in reset", 32'(irq), 32'h0);
         expect_value("pready_o in reset", 32'(pready), 32'h1);
         expect_value("prdata_o in reset", prdata, 32'h0);
@@ -370,7 +382,7 @@ module tb_rz_lc_gate_reset;
       expect_value("s_enq_tready_o", 32'(s_enq_tready), 32'(run_cycle % 2 == 0));
       expect_value("irq_o with no interrupt enabled", 32'(irq), 32'h0);
       expect_value("pready_o", 32'(pready), 32'h1);
-      expect_value("pause_o with no lossless class", 32'(pause), 32'h0);
+      expect_value("pause_o with no lossless class", CHECK_W'(pause), '0);
 
       // Requests and responses, every cell admitted in allocation order
       if (s_enq_tvalid === 1'b1 && s_enq_tready === 1'b1) request_taken = 1'b1;
@@ -435,6 +447,8 @@ module tb_rz_lc_gate_reset;
     if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 1;
     unknown_data = $test$plusargs("UNKNOWN_DATA");
     if (reset_cycles < 1) $fatal(1, "+RESET_CYCLES must be at least 1");
+    if (N_OUTPUTS < GRANT_OUTPUTS)
+      $fatal(1, "the run plan needs %0d outputs, the build has %0d", GRANT_OUTPUTS, N_OUTPUTS);
     if (unknown_data)
       $display("tb_rz_lc_gate_reset: reset for %0d cycle(s), unknown idle data", reset_cycles);
     else $display("tb_rz_lc_gate_reset: reset for %0d cycle(s), zero idle data", reset_cycles);

@@ -133,16 +133,26 @@ each run by hand.
 
 ## 6 Line-Card Manager
 
-`make gate-lc` runs the same two checks on the synthesized netlist of the
-manager's small build (16 outputs, 8 classes, 4 sources, 1,024 cells), as
-written by `make pnr-lc`. The variables of the target are listed in the
-following table. GATE_RESETS is shared with `make gate`.
+`make gate-lc` runs the same two checks on the synthesized netlist of one
+build of the manager, as written by `make pnr-lc`. The build is named by
+GATE_LC_SIZE, and both testbenches take their parameters from the -G lines
+of its rtl/rz_lc_<size>.f. The default is the layout build (4 outputs,
+4 classes, 2 sources, 1,024 cells), which is the build that `make pnr-lc`
+lays out. The variables of the target are listed in the following table.
+GATE_RESETS is shared with `make gate`.
 
 | Variable | Default | Meaning |
 |---|---|---|
-| GATE_LC_NETLIST | Synthesized netlist of `make pnr-lc` under the build folder (results/asap7/rz_lc_small/base/1_2_yosys.v) | Netlist to simulate, which must be a small build of rz_lc_top |
-| GATE_LC_TEST | fill_and_grant_consecutive | Top-level test of dv/lc_tb run on the netlist |
+| GATE_LC_SIZE | layout | Build of the netlist, small or layout |
+| GATE_LC_NETLIST | Synthesized netlist of `make pnr-lc` for that build under the build folder (lcsyn/<size>_pnr/results/asap7/rz_lc_<size>/base/1_2_yosys.v) | Netlist to simulate, which must be rz_lc_top of build GATE_LC_SIZE |
+| GATE_LC_TEST | same_queue_append_dequeue | Top-level test of dv/lc_tb run on the netlist |
 | GATE_LC_SEED | amber_fox | Seed name of that test |
+
+The test list runs GATE_LC_TEST on the RTL of the layout build, so that a
+failure on the netlist can be told from one of the test. The earlier default,
+fill_and_grant_consecutive, sends its cells to output 4, which the layout
+build does not have. Its output field takes the index as output 0, so the test
+runs but reads the testbench's occupancy of output 4 outside its array.
 
 The netlist holds the RAM macros as instances, so the target compiles the
 models of this folder in their place. The flow's own Verilog model of
@@ -158,29 +168,35 @@ The reset testbench checks the following control outputs in every cycle
 after the first clock edge: s_enq_tready_o, m_enq_rsp_valid_o, pause_o,
 m_deq_valid_o, s_rel_tready_o, m_rep_tvalid_o, irq_o, pready_o and pslverr_o.
 The fields of the response, descriptor and report channels and prdata_o must
-be known while their qualifier is high. The testbench also checks the
-following values, all taken from the Line-Card Interface Specification.
+be known while their qualifier is high. The port widths and the expected
+PARAM value are derived from the build's parameters, the latter with the
+fields of section 8.2 (0x0A020404 in the layout build, 0x0A040810 in the
+small build). The run plan needs at least 4 outputs, and the testbench stops
+with an error on a smaller build. The testbench also checks the following
+values, all taken from the Line-Card Interface Specification.
 
 | Cycle after reset | Check | Section |
 |---|---|---|
 | While rst_ni is low | Both treadys, every valid, pause_o, irq_o, prdata_o and pslverr_o are 0, pready_o is 1 | 9 |
 | Every cycle | s_enq_tready_o is high in even cycles (E) and low in odd cycles (D), pause_o and irq_o are 0, pready_o is 1 | 3, 4.1 |
-| 0 to 7 | ID reads 0x4C430100, PARAM reads 0x0A040810, an unmapped read returns 0 with pslverr_o, FREE_CELLS reads 1,024 | 8.1, 8.2 |
+| 0 to 7 | ID reads 0x4C430100, PARAM reads the build's value, an unmapped read returns 0 with pslverr_o, FREE_CELLS reads CELLS | 8.1, 8.2 |
 | Up to 8 | The first report taken is a resync report, with rep_resync_i high from reset until it is taken | 7.6 |
 | 10 | CTRL enables admission | 8.2 |
 | 20 on | Eight requests to outputs 0 to 3, class 0, source 0, each admitted with the next address from 0 | 4.1, 6.2 |
 | 120 on | Eight grants, two per output, each giving a descriptor with the address of its output's next cell, class 0, source 0, no discard | 5.2 |
 | After each descriptor | Its address is released and taken | 6.1 |
-| 392 to 395 | ERR_STATUS reads 0 and FREE_CELLS reads 1,024 | 6.2, 8.5 |
+| 392 to 395 | ERR_STATUS reads 0 and FREE_CELLS reads CELLS | 6.2, 8.5 |
 
 The top-level test is built by Verilator from rtl/rz_lc_pkg.sv, the files
-of dv/lc_tb, the cell and macro models and the netlist. The testbench reads
+of dv/lc_tb, the cell and macro models and the netlist, with the build's
+parameters set on tb_rz_lc_top. The testbench reads
 no signal inside the block, so it runs unchanged. It passes when it prints
 TEST PASSED and `dv/model/check_lc_trace.py` accepts its trace. The checker
 modules of rtl/assert are not bound.
 
 The results in the following table were measured with `make gate-lc JOBS=2`
-on the small-build netlist synthesized by `make pnr-lc` from the RTL in
+while the small build was its only build, on the small-build netlist
+synthesized by `make pnr-lc` from the RTL in
 which the ownership bits moved into the register file (110,621 cells with
 two fakeram7_2048x39 and one fakeregfile_128x64). On a machine shared with
 other builds the Verilator build of the netlist took 52 minutes at a peak of
