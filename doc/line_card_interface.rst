@@ -48,7 +48,7 @@ rz_lc_ram      One-port RAM wrapper
 The builds differ only in parameters. Every parameter is a power of two, so
 every index that fits its field names a real output, class, source, queue or
 address. The layout build keeps the small build's 1,024 cells with fewer
-outputs, classes and sources, and is used only for layout. The parameters
+outputs, classes and sources for layout and its gate-level run. The parameters
 and the widths derived from them are listed in the following table.
 
 ==========  =====  =====  ======  ======  ==============================================

@@ -7,24 +7,27 @@ computes matchings in one of three modes, issues one grant per connected input
 per slot, and sends connection changes to the fabric driver. It carries no
 payload. The design is hand-written SystemVerilog for one 425 MHz clock on
 ASAP7. The ports, registers, timing rules and wait bounds are specified in
-`doc/interface.rst`.
+the *Ritzville-OCS Interface Specification* (ports in section 2, registers in
+section 11, wait bounds in section 14).
 
 This is release 1.0. The ID register reads 0x525A0100, version 1.0, every
 feature of the specification is present, and no known issue corrupts data or
 hangs the block. Every unit meets 425 MHz at N = 64 after synthesis (make
-synth-units), the N = 4 layout of this RTL meets both corners with every net
-routed (make pnr), and its netlist passes make gate. The whole design at
-N = 64 is synthesized, but its timing does not fit in 24 GB, so the unit
-results stand as the full-size timing (see the known issues).
+synth-units), the N = 4 layout meets both corners with every net routed
+(make pnr), and its netlist passes make gate. The layout, the gate run and
+the synthesis of rz_regs predate the register unit's last change, in which
+every error counter takes the counter clear at its cycle at the ports. The
+whole design at N = 64 is synthesized, but its timing does not fit in 24 GB,
+so the unit results stand as the full-size timing (see the known issues).
 
 The repository also holds the scheduler's first companion block, the
 line-card VOQ manager (rz_lc_top). It manages one line card's shared cell
 buffer, admits cells into virtual output queues per output and traffic
 class, keeps lossless classes loss-free with priority flow control, reports
 its queues to the scheduler in the scheduler's own report format, and
-dequeues one cell for every grant. It is specified in
-`doc/line_card_interface.rst`, is usable alone, and is new work outside
-release 1.0. Its section below gives what it does and what has been measured.
+dequeues one cell for every grant. It is specified in the *Ritzville-OCS
+Line-Card VOQ Manager Interface Specification* (ports in section 2, registers
+in section 8), is usable alone, and is new work outside release 1.0.
 
 ## Block diagram
 
@@ -87,10 +90,12 @@ and a missing one fails the run.
 
 Under make -j the lint runs, elaborations, simulation builds, test runs, proof
 runs and mutants share the job slots, and the C++ compile of each build takes
-its slots from the same jobserver (except at N = 64, see the known issues).
-Every testbench is built once per size. The N = 64 build and its runs are the
-longest chain, so they start first, in a make of their own that takes its
-slots from the same jobserver. The N = 64 build splits its functions at 1,000
+its slots from the same jobserver. The N = 64 builds are the exception. Each
+compiles with up to four jobs of its own outside the jobserver, and they are
+built one at a time, because their peak memory per job has not been
+measured. Every testbench is built once per size. The N = 64 build and its
+runs are the longest chain, so they start first, in a make of their own that
+takes its slots from the same jobserver. The N = 64 build splits its functions at 1,000
 statements (Verilator --output-split-cfuncs) and compiles them at -O1. Each
 check is a part with its own log in `build/parts` and prints one line when it
 ends. The closing table lists every part with its verdict, prints the log of
@@ -98,23 +103,34 @@ each failed part, and ends with a line of the form `N passed, N failed`. A
 failed part never stops the others, and any failed or missing part fails the
 run.
 
+The make targets are listed in the following table.
+
 | Target | What it does |
 |---|---|
+| make all | lint, elab and test |
 | make lint | Verilator -Wall and slang on the large, small and formal builds of the scheduler and of the line-card manager, with and without checkers |
-| make elab | Yosys elaboration of the small and formal builds of both blocks: no latch, combinational loop, undriven or multiply driven net (make elab-large: the large builds of the scheduler and of the line-card manager, before a release) |
+| make elab | Yosys elaboration of the small and formal builds of both blocks, which must show no latch, combinational loop, undriven or multiply driven net |
+| make elab-large | The same for the large builds of the scheduler and of the line-card manager, before a release |
 | make test | Header checks of both blocks, model unit tests, unit testbenches, top-level tests with the model's trace check, the half-maximum check and the polling comparison |
+| make test-sw | Header checks of both blocks and the model unit tests |
+| make test-unit | The scheduler's unit tests and the system tests (unit_tests.txt), without coverage and outside the part table |
+| make test-top | The scheduler's top-level tests (top_tests.txt), without coverage and outside the part table |
 | make coverage | Line and branch coverage of the instrumented test runs (below N = 64) and the test plan's cover points, with listed exclusions, for the scheduler (coverage-merge) and the line-card manager (coverage-lc) apart |
 | make formal | SymbiYosys proofs of the scheduler at N = 4 and of the line-card manager at its formal build |
-| make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows (also alone as make mutant-proofs) |
+| make mutants | Runs the mutant table (deliberate one-line test bugs on copies of the RTL) and the equivalence proofs of waived rows |
+| make mutant-report | The mutant rows alone, with the table's report |
+| make mutant-proofs | The equivalence proofs of the waived rows alone |
 | make ci | lint, elab, test, coverage, formal and mutants |
 | make test-long | Large-build unit runs, the N = 64 top tests flag_deadline and window_full, and nine top tests of the line-card manager's large build, kept out of CI for their build or run time |
-| make synth | Whole-design timing of the scheduler's large build: each unit synthesized on its own, a Liberty timing model written of each, and the top timed at the slow corner with the models in place of the units (make synth-units: each unit's own report) |
+| make synth | Whole-design timing of the scheduler's large build, in which each unit is synthesized on its own, a Liberty timing model is written of each, and the top is timed at the slow corner with the models in place of the units |
+| make synth-units | Each unit of the scheduler's large build synthesized and timed on its own, with its own report |
 | make synth-lc | OpenROAD flow synthesis and timing of the line-card manager's large build whole, with its RAM macros |
 | make synth-lc-units, make synth-lc-top | Each unit of the manager's large build synthesized and timed on its own, and the top timed at the slow corner over Liberty timing models of the units |
 | make pnr-lc | Layout of the line-card manager's layout build (4 outputs, 4 classes, 2 sources, 1,024 cells) with its RAM macros, at both corners |
 | make pnr | Layout of the whole design at N = 4, at both corners |
 | make gate | Gate-level reset from unknown state (Icarus) and a model-checked top test (Verilator) on the N = 4 netlist of make pnr |
-| make gate-lc | The same for the manager, on the small-build netlist of make pnr-lc, with simulation models of its RAM macros |
+| make gate-lc | The same for the manager, on the netlist of make pnr-lc (the layout build unless GATE_LC_SIZE names another), with simulation models of its RAM macros |
+| make clean | Removes the build folder |
 
 Verilator's C++ compile goes through ccache, with its cache in build/ccache,
 and `.ci/run` installs ccache with apt-get when it is missing. Run-once code
@@ -132,11 +148,12 @@ test.
 
 Under two job slots (taskset -c 0,1) a clean clone of commit 950028d with an
 empty HOME passed in 101 minutes (6,084 s), on a machine that other builds
-loaded heavily for the first hour. It used 11,046 processor seconds, 91 % of the two
-cores. The longest parts in processor time were the N = 64 top build
-(1,769 s, 1,619 s after a later change of its file split), the proof runs (1,324 s), four N = 64 target
-runs (351 s to 600 s), mutant-equivalence (478 s), the two Verilator lints of the N = 64
-build (340 s and 387 s), the N = 16 top build (361 s) and the system build
+loaded heavily for the first hour. It used 11,046 processor seconds, 91 % of
+the two cores. The longest parts in processor time were the N = 64 top build
+(1,769 s, 1,619 s after a later change of its file split) and the proof runs
+(1,324 s). Next came four N = 64 target runs (351 s to 600 s),
+mutant-equivalence (478 s), the two Verilator lints of the N = 64 build
+(340 s and 387 s), the N = 16 top build (361 s) and the system build
 (335 s). The 55 mutant rows of that commit took 1,501 processor seconds in
 all, the longest 308 s. The eight-slot time of the current tree has not been
 measured. The earlier measurement of 41 minutes on eight slots ran the old
@@ -151,8 +168,9 @@ elaborated bodies are identical (syn/keep_units.tcl).
 
 Each figure names the target that measured it. Figures from unit testbenches
 are the worst seen in those runs, not proofs. The simulation figures come from
-a make ci run of this release's RTL and testbench, except where a row says
-otherwise.
+the part runs of make test and make test-long on this RTL and testbench,
+except where a row says otherwise. The measured results of the scheduler are
+listed in the following table.
 
 | Figure | Target | Value |
 |---|---|---|
@@ -163,29 +181,29 @@ otherwise.
 | Asynchronous release-to-lock time, N = 64, heavy load | make test (top target_async_rematch) | Minimum 11, median 16, mean 20.3, 90th percentile 32, maximum 56 slots over 2,845 samples |
 | Asynchronous release to its round's decision, N = 16, heavy load | make test (top async_heavy) | 1,083 releases, every decision by cycle B + 8 of its slot, at most 7 cycles after the serve cycle of the release |
 | Asynchronous release-to-lock time, N = 16, heavy load | make test (top async_heavy) | Minimum 5, median 5, mean 8.8, 90th percentile 17, maximum 44 slots over 425 samples |
-| Asynchronous rounds against the rules of section 9.2, N = 16 | make test (top async_heavy, async_relock, wait_bound_async, async_mean_delay) | Every round of every top test worked out by the rematch monitor, no mismatch. async_relock: 1,804 releases, each inferred and reported |
-| Worst cell wait against the bound of section 14, N = 16, uniform load 0.95, every cell checked from the first | make test (top wait_bound_greedy, wait_bound_iter, wait_bound_async) | No cell over its bound. Greedy: worst 1,374 slots (its bound 3,228) over 45,629 cells. Iterative: worst 1,487 (24,954) over 79,042 cells. Asynchronous: worst 2,956 (125,640) over 132,593 cells |
-| Flag setting across a weight change, N = 16 (D_FLAG 176 cycles) | make test (top flag_deadline, flag_deadline_hold) | Worst 16 cycles over 246 URGENT and 16 HS_SAT flags with 116 windows open at the change; worst 73 cycles across a snapshot hold; none late, and no flag set in a hold cycle. SS_SAT is not reached in these runs |
+| Asynchronous rounds against the rules of section 9.2, N = 16 | make test (top async_heavy, async_relock, wait_bound_async, async_mean_delay) | Every round of every top test worked out by the rematch monitor, no mismatch. In async_relock 1,804 releases were each inferred and reported |
+| Worst cell wait against the bound of section 14, N = 16, uniform load 0.95, every cell checked from the first | make test (top wait_bound_greedy, wait_bound_iter, wait_bound_async) | No cell over its bound. The worst wait was 1,374 slots (bound 3,228) over 45,629 cells in greedy mode, 1,487 slots (bound 24,954) over 79,042 cells in iterative mode and 2,956 slots (bound 125,640) over 132,593 cells in asynchronous mode |
+| Flag setting across a weight change, N = 16 (D_FLAG 176 cycles) | make test (top flag_deadline, flag_deadline_hold) | Worst 16 cycles over 246 URGENT and 16 HS_SAT flags with 116 windows open at the change, and worst 73 cycles across a snapshot hold. None was late, and no flag was set in a hold cycle. SS_SAT is not reached in these runs |
 | Flag setting at the shortest legal greedy frames, N = 16 (T = 19, K = 7, m = 6) | make test (top flag_deadline_short) | Worst 64 cycles over 480 URGENT flags, at most 2 snapshots counted in a window, none late |
 | Flag setting across a weight change, N = 64 (D_FLAG 464 cycles) | make test-long (top flag_deadline) | Worst 119 cycles over 4,046 URGENT and 64 HS_SAT flags (HS_SAT worst 33) with 1,697 windows open at the change, none late. From the make test-long run of this release's RTL, as are the other N = 64 unit figures below |
 | Flag setting across a freeze and a weight change, VOQ unit testbench, N = 16 | make test (unit voq_flag_deadline) | No late flag |
 | Snapshot hold seen at the ports, N = 16 | make test (every top test) | Holds of 2 to 8 cycles, every one ended with all inputs ready |
 | Error timing from the ports, N = 16 (section 11.4) | make test (top error_latency) | ERR_STATUS bit and error counter clear in cycle C + d - 1 and set in C + d, irq_o high from C + d + 1, with d = 3 for report and acknowledgment errors, the acknowledgment timeout and CFG at a write, and d = 2 for CFG at a frame boundary |
 | Sequencer requests meeting at slot and frame boundaries, N = 16 | make test (top resend_slot_end, resend_before_start, resend_window_full, guard_rewrite_boundary, ack_timeout_count, late_ack_superseded, ack_timeout_same_cycle) | Every test passes against the reference model |
-| Full fabric command window, N = 64 | make test-long (top window_full) | 64 commands outstanding at the peak, each carrying one input, held over 131 slot boundaries with no 65th; acknowledged in order across the tag wrap with no error, and every input granted its backlog 2,994 cycles after the last acknowledgment. Passes the reference model's trace check |
+| Full fabric command window, N = 64 | make test-long (top window_full) | 64 commands outstanding at the peak, each carrying one input, held over 131 slot boundaries with no 65th. They were acknowledged in order across the tag wrap with no error, and every input was granted its backlog 2,994 cycles after the last acknowledgment. Passes the reference model's trace check |
 | Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 (bound 48) at N = 64 over 545 matchings |
 | Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16 (bound 112), 205 at N = 64 (target 256) |
 | Sorter drain from hold to frozen, backlog at most 5 | make test / make test-long | 8 cycles at N = 16, 7 at N = 4, 7 at N = 64 (bound 8 cycles, interface specification, section 7.1) |
 | Asynchronous round decision after the slot boundary | make test / make test-long (unit async_all) | B + 8 in every round (target 8 cycles), 1,029 rounds at N = 64 |
-| Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells; the polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
+| Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells. The polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
-| Formal properties at N = 4 | make formal | Every one of 27 runs passed, the proofs by k-induction |
+| Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The manager's six runs are given in its own table, with lc_top.report_turnover a known issue |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
-| Mutants | make mutants | Scheduler: 29 of 30 rows killed, row 14 waived and proved equivalent. Line-card manager: every one of its 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn from rz_lc_buffer and rz_lc_regfile in their place |
-| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them; 38 of 38 cover points hit. N = 64 builds are not instrumented |
-| Gate-level run of the N = 4 netlist | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; greedy_basic in Verilator on the netlist passes the reference model's trace check |
-| Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net; 1,214 s and 16.1 GB peak |
-| Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +400.6 ps (rz_reconfig_seq, from inputs). See the table below |
+| Mutants | make mutants | 29 of the scheduler's 30 rows killed, and row 14 waived and proved equivalent. Every one of the line-card manager's 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn from rz_lc_buffer and rz_lc_regfile in their place |
+| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them. 38 of 38 cover points hit. N = 64 builds are not instrumented |
+| Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
+| Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
+| Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +351.2 ps (rz_voq_state, from inputs). See the table below |
 | CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit 950028d with an empty HOME: every one of 40 parts passed in 101 minutes (6,084 s). The machine was shared with other builds for the first hour (load average up to 27 on eight cores, falling to 2 to 4 for the rest). Later commits add the report unit's five mutant rows to CI, restore the system tests' traffic length and add the manager's system, head-bound and buffer tests, and were not measured in a whole run |
 
 ## Timing at N = 64
@@ -195,8 +213,9 @@ configuration and SDC of the whole design. The following table gives the unit
 results at the slow corner after synthesis, in picoseconds of setup slack
 against the 2,350 ps clock. Paths that cross a unit boundary are timed on each
 side against the SDC's port budget of 705 ps, and every input port is timed.
-Every row comes from the RTL of this release. The cell counts include every
-instance of a merged module.
+Every row but rz_regs comes from this RTL, and the rz_regs row predates the
+register unit's change of the error counters' clear. The cell counts include
+every instance of a merged module.
 
 | Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
 |---|---|---|---|---|---|
@@ -216,14 +235,15 @@ tie-break fields (design review D14).
 
 The unit budgets compose into a bound on a path across two units only where
 neither unit passes the path on combinationally. A Yosys query of the formal
-build (not kept) found such paths from the active configuration through
-rz_voq_state to its key outputs and through rz_reconfig_seq to snap.mode,
-serve.req and the engine link (design review D15). These chains are timed
-only in the N = 4 layout.
+build, which has no make target and was run once, found such paths from the
+active configuration through rz_voq_state to its key outputs and through
+rz_reconfig_seq to snap.mode, serve.req and the engine link (design review
+D15). These chains are timed only in the N = 4 layout.
 
-Synthesis of the whole rz_top at N = 64 (make synth) completed in Yosys:
-8,820,317 cells, 1.01 mm² of cell area, after 21 minutes of elaboration at a
-peak of 11.2 GB and 59 minutes of mapping at 2.7 GB. The whole design could
+An earlier flat synthesis of the whole rz_top at N = 64, made before make
+synth timed unit models, completed in Yosys with 8,820,317 cells and
+1.01 mm² of cell area, after 21 minutes of elaboration at a peak of 11.2 GB
+and 59 minutes of mapping at 2.7 GB. The whole design could
 not be timed in the machine's 24 GB. In a first attempt the OpenROAD netlist
 load (1_synth) was ended at 9.0 GB, with a make ci run sharing the machine. In
 a second attempt, alone on the machine, the netlist load completed in 9
@@ -240,8 +260,8 @@ loop, undriven or multiply driven net.
 ## Layout at N = 4
 
 make pnr lays out the whole design at N = 4 from the same configuration and
-SDC, at both corners. The following table gives the result on this release's
-RTL.
+SDC, at both corners. The following table gives its result. The run
+predates the register unit's change of the error counters' clear.
 
 | Figure | Value |
 |---|---|
@@ -265,8 +285,9 @@ descriptor, and gives the address back with a release. The large build has
 priority groups), and the small build 16 outputs, 8 classes, 4 sources and
 1,024 cells. The layout build (rtl/rz_lc_layout.f) has 4 outputs, 4
 classes, 2 sources and 1,024 cells with the small build's RAM macros, and
-exists for layout (make pnr-lc). It is neither linted nor simulated, except
-for the gate-level runs of make gate-lc on its netlist. The enqueue and
+exists for layout (make pnr-lc). It is not linted or elaborated. make test
+runs one top test on it (same_queue_append_dequeue), the test that make
+gate-lc runs on its netlist. The enqueue and
 dequeue sides each run one operation every second cycle, in alternate
 cycles, so one-port RAMs serve the link and free lists.
 
@@ -308,7 +329,7 @@ The manager provides the following features.
   checked against the register package.
 
 The following table gives the measured results of the manager. Every
-simulation figure comes from the small build.
+simulation figure comes from the small build, unless the row names another.
 
 | Figure | Target | Value |
 |---|---|---|
@@ -317,7 +338,7 @@ simulation figure comes from the small build.
 | Grant to descriptor (target at most 6 cycles) | make test (lc throughput) | Worst 5 cycles |
 | Count change to report, tready high (target 2 x N_OUTPUTS + 8 = 40 cycles) | make test (lc report_bound) | Worst 10 cycles over 1,919 changes, one obligation per cycle of difference |
 | Count and head reports under load on every output, tready high (bounds 40 and 48 cycles) | make test (lc report_flood, report unit) | Worst 24 cycles for a count and 23 for a head report |
-| Head report under back-to-back dequeues (HEAD_BOUND = 2 x N_OUTPUTS + 16 = 48 cycles) | make test (lc head_flush_deep, head_grant_fastest) | Worst 10 cycles during a flush of 400 cells, 7 cycles with a grant every second cycle for 6,000 cycles; every stamp the scheduler model held was within the bound |
+| Head report under back-to-back dequeues (HEAD_BOUND = 2 x N_OUTPUTS + 16 = 48 cycles) | make test (lc head_flush_deep, head_grant_fastest) | Worst 10 cycles during a flush of 400 cells, 7 cycles with a grant every second cycle for 6,000 cycles. Every stamp the scheduler model held was within the bound |
 | Lossless drops, every source sending to one output, HEADROOM sized for the pause response (target none) | make test (lc lossless_no_drop at response delays of 2, 16 and 64 cycles) | None at each delay (HEADROOM 9, 16 and 40) |
 | One congested lossy priority group settles within one cell of ALPHA/(1 + ALPHA) of the free shared pool (pool 1,000) | make test (lc lossy_settle) | 111, 500, 667 and 889 cells at ALPHA 1/8, 1, 2 and 8, against 111.1, 500.0, 666.7 and 888.9 |
 | Every admitted cell dequeued once and in order, every address released once | make test (every lc top test, with the testbench scoreboard and the reference model's trace check) | No loss, duplicate or reorder in any test |
@@ -329,7 +350,7 @@ simulation figure comes from the small build.
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
 | Coverage of the manager's RTL, lines and branches (target 90 % each) and its 26 cover points | make coverage (coverage-lc) | Lines 96.8 % (210 of 217 Verilator points), branches 96.0 % (265 of 276), 26 of 26 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
-| Gate-level run of the small build's netlist from the layout attempt | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data; fill_and_grant_consecutive passes the reference model's trace check on the netlist in Verilator. The netlist predates the head-bound change (see the known issues) |
+| Gate-level run of the small build's netlist from the layout attempt | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. fill_and_grant_consecutive passes the reference model's trace check on the netlist in Verilator. The netlist predates the head-bound change (see the known issues) |
 
 ### Timing of the large build
 
@@ -360,8 +381,9 @@ the reservation compare at +402.4 ps, and the report unit's compute stage,
 whose 64-to-1 count multiplexer now sits ahead of it. The release check's
 8,192-to-1 multiplexer is gone with the register file. Eight outputs that
 are constant (m_rep_tdata_o bits 28 to 23 and 31, and pready_o) are not
-timed. These figures were taken by running the steps of make synth-lc-top on
-the unit netlists of make synth-lc-units.
+timed. These figures were taken by running the steps of make synth-lc-top by
+hand on the unit netlists of make synth-lc-units. make synth-lc-top has not
+been run whole.
 
 ## Known issues
 
@@ -449,7 +471,9 @@ None is listed at present. No known issue corrupts data or hangs the block.
   reading it and not confirmed by a run.
 - Line-card manager: at the formal build's size the count bound of 12 cycles
   was met with one cycle to spare (11 cycles) in 20 seeds of the report
-  unit's flood test, so a more adverse pattern could exceed it.
+  unit's flood test, so a more adverse pattern could exceed it. These seeds
+  ran outside make test, whose list runs the flood test once, on the small
+  build.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
