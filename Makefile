@@ -185,7 +185,7 @@ lint-slang-lc-%:
 # The N x N loops of the large build exceed read_slang's default unroll limit
 SLANG_UNROLL := --unroll-limit 1000000
 
-# The scheduler's large build needs about 16 GB and 15 minutes to
+# The scheduler's large build needs about 16 GB and 20 minutes to
 # elaborate, so CI elaborates the small and formal builds, which hold every
 # unit, and elab-large runs before a release.
 
