@@ -215,7 +215,8 @@ Specification.
      - A reset raises no change notice, since the sorter is reset with the
        rows.
      - Top test reset_first_access; gate-level reset check of one cycle (make
-       gate, not run on this release's RTL)
+       gate on the netlist of make pnr, which predates the register unit's
+       last change)
    * - D3
      - A shadow write completes in the boundary cycle that clears ENABLE. No
        boundary follows while disabled, so the rule that such a write waits
