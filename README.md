@@ -95,13 +95,13 @@ compiles with up to four jobs of its own outside the jobserver, and they are
 built one at a time, because their peak memory per job has not been
 measured. Every testbench is built once per size. The N = 64 build and its
 runs are the longest chain, so they start first, in a make of their own that
-takes its slots from the same jobserver. The N = 64 build splits its functions at 1,000
-statements (Verilator --output-split-cfuncs) and compiles them at -O1. Each
-check is a part with its own log in `build/parts` and prints one line when it
-ends. The closing table lists every part with its verdict, prints the log of
-each failed part, and ends with a line of the form `N passed, N failed`. A
-failed part never stops the others, and any failed or missing part fails the
-run.
+takes its slots from the same jobserver. The N = 64 build splits its
+functions at 1,000 statements (Verilator --output-split-cfuncs) and compiles
+them at -O1. Each check is a part with its own log in `build/parts` and
+prints one line when it ends. The closing table lists every part with its
+verdict, prints the log of each failed part, and ends with a line of the form
+`N passed, N failed`. A failed part never stops the others, and any failed or
+missing part fails the run.
 
 The make targets are listed in the following table.
 
@@ -168,7 +168,7 @@ elaborated bodies are identical (syn/keep_units.tcl).
 
 Each figure names the target that measured it. Figures from unit testbenches
 are the worst seen in those runs, not proofs. The simulation figures come from
-the part runs of make test and make test-long on this RTL and testbench,
+the runs of make test and make test-long on this RTL and testbench,
 except where a row says otherwise. The measured results of the scheduler are
 listed in the following table.
 
@@ -287,9 +287,9 @@ priority groups), and the small build 16 outputs, 8 classes, 4 sources and
 classes, 2 sources and 1,024 cells with the small build's RAM macros, and
 exists for layout (make pnr-lc). It is not linted or elaborated. make test
 runs one top test on it (same_queue_append_dequeue), the test that make
-gate-lc runs on its netlist. The enqueue and
-dequeue sides each run one operation every second cycle, in alternate
-cycles, so one-port RAMs serve the link and free lists.
+gate-lc runs on its netlist. The enqueue and dequeue sides each run one
+operation every second cycle, in alternate cycles, so one-port RAMs serve the
+link and free lists.
 
 ```
  s_enq_* ──► rz_lc_admit ── admitted cell ──► rz_lc_queue ◄── dequeue ── rz_lc_dequeue ◄── grant_* (via rz_lc_report)
