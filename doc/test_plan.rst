@@ -360,11 +360,13 @@ The line-card VOQ manager (rz_lc_top) is simulated in Verilator and proved
 with SymbiYosys. Every simulation of the manager, unit, top and system alike,
 compiles its eight checkers (rz_lc_admit, rz_lc_buffer, rz_lc_regfile,
 rz_lc_queue, rz_lc_dequeue, rz_lc_report, rz_lc_regs and rz_lc_top) with
-their assertions on, bound to every unit that it instantiates. Its tests are listed in lc_tests.txt and run under make test on the small
-build (16 outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2,
-2, 2 and 8). Every test runs on a fixed seed with a readable name. Section
-numbers in this section refer to the Line-Card VOQ Manager Interface
-Specification.
+their assertions on, bound to every unit that it instantiates. Its tests are
+listed in lc_tests.txt and run under make test on the small build (16
+outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2, 2, 2 and
+8). One top test, same_queue_append_dequeue, also runs on the layout build
+(4, 4, 2 and 1024), whose netlist make gate-lc simulates. Every test runs on
+a fixed seed with a readable name. Section numbers in this section refer to
+the Ritzville-OCS Line-Card VOQ Manager Interface Specification.
 
 The unit testbenches drive rz_lc_queue, rz_lc_report, rz_lc_admit,
 rz_lc_buffer and rz_lc_regs through their interfaces and compare each with a
@@ -642,8 +644,8 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
 6.3 Targets
 -----------
 
-The targets of the manager are those of the Line-Card VOQ Manager Interface
-Specification, section 11. Each is listed in the following table with the
+The targets of the manager are those of the Ritzville-OCS Line-Card VOQ
+Manager Interface Specification, section 11. Each is listed in the following table with the
 check that measures it in make test, or with the target that would.
 
 .. list-table::
