@@ -360,16 +360,18 @@ The line-card VOQ manager (rz_lc_top) is simulated in Verilator and proved
 with SymbiYosys. Every simulation of the manager, unit, top and system alike,
 compiles its eight checkers (rz_lc_admit, rz_lc_buffer, rz_lc_regfile,
 rz_lc_queue, rz_lc_dequeue, rz_lc_report, rz_lc_regs and rz_lc_top) with
-their assertions on, bound to every unit that it instantiates. Its tests are listed in lc_tests.txt and run under make test on the small
-build (16 outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2,
-2, 2 and 8). Every test runs on a fixed seed with a readable name. Section
-numbers in this section refer to the Line-Card VOQ Manager Interface
-Specification.
+their assertions on, bound to every unit that it instantiates. Its tests are
+listed in lc_tests.txt and run under make test on the small build (16
+outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2, 2, 2 and
+8). One top test, same_queue_append_dequeue, also runs on the layout build
+(4, 4, 2 and 1024), whose netlist make gate-lc simulates. Every test runs on
+a fixed seed with a readable name. Section numbers in this section refer to
+the Ritzville-OCS Line-Card VOQ Manager Interface Specification.
 
 The unit testbenches drive rz_lc_queue, rz_lc_report, rz_lc_admit,
 rz_lc_buffer and rz_lc_regs through their interfaces and compare each with a
-cycle model of their own. rz_lc_dequeue has no unit testbench and is
-exercised through the top testbench only.
+cycle model of their own. rz_lc_dequeue has no unit testbench and is tested
+through the top testbench and the system tests.
 
 The top testbench drives the flat ports of rz_lc_top. Its datapath model
 sends cells from the sources, sees pause_o PAUSE_DELAY cycles late (4 unless
@@ -642,8 +644,8 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
 6.3 Targets
 -----------
 
-The targets of the manager are those of the Line-Card VOQ Manager Interface
-Specification, section 11. Each is listed in the following table with the
+The targets of the manager are those of the Ritzville-OCS Line-Card VOQ
+Manager Interface Specification, section 11. Each is listed in the following table with the
 check that measures it in make test, or with the target that would.
 
 .. list-table::
@@ -692,7 +694,7 @@ check that measures it in make test, or with the target that would.
 ----------------
 
 The cover properties of the manager's checkers are listed in the following
-table. rz_lc_buffer_checker and rz_lc_regs_checker define none. make coverage
+table. rz_lc_regs_checker defines none. make coverage
 merges the data of the manager's tests in lc_tests.txt apart from the
 scheduler's, and the manager must reach 90 % line and branch coverage and
 hit every cover property, as in section 4.2. The system tests are not counted
@@ -707,6 +709,13 @@ c_drop_headroom_full       rz_lc_admit     A response with reason HEADROOM_FULL
 c_drop_shared_limit        rz_lc_admit     A response with reason SHARED_LIMIT
 c_pause_rise               rz_lc_admit     A pause_o bit rises
 c_reserve_refused          rz_lc_admit     FREE <= R while SH_USED is below SHARED_SIZE
+c_forward                  rz_lc_buffer    A release check takes its bit from the forwarded set
+c_read_meets_set           rz_lc_buffer    A check read and an ownership set meet on one word
+c_first_set_of_word        rz_lc_buffer    A set to a word that is not yet valid
+c_check_meets_set          rz_lc_buffer    A release check of the address that departs in that cycle
+c_every_word               rz_lc_buffer    Every word of the ownership register file is valid
+c_read_after_write         rz_lc_regfile   A read returns bits that were written before it
+c_collision                rz_lc_regfile   A read and a write of the same word in one cycle
 c_refill_after_last_cell   rz_lc_queue     An enqueue to the queue whose last cell was just dequeued
 c_append_after_dequeue     rz_lc_queue     An enqueue to a queue just dequeued and not emptied
 c_fifo_full                rz_lc_dequeue   The grant FIFO is full
