@@ -222,9 +222,10 @@ has not been simulated.
 These results were taken with earlier macro models, which took the write mask
 of the register file as active high. The current models leave the mask
 polarity unknown unless a plusarg assumes it (section 7.2). With the current
-models the reset check was run again in Icarus on a small-build netlist of
-`make pnr-lc` that holds the register file, with the results in the
-following table. The Verilator top-level test was not run again.
+models the reset check was run again in Icarus, on a small-build and on a
+layout-build netlist of `make pnr-lc` that hold the register file. Both gave
+the results in the following table. The Verilator top-level test was not run
+again.
 
 | Plusargs of the reset runs | Reset of 1 cycle | Reset of 8 cycles |
 |---|---|---|
@@ -232,7 +233,7 @@ following table. The Verilator top-level test was not run again.
 | +FAKEREGFILE_WMASK=active_high | Pass | Pass |
 | +FAKEREGFILE_WMASK=active_high +FAKEREGFILE_SAME_WORD=masked_bits | Pass | Pass |
 
-Each of these runs had idle data at 0 and took 23 to 30 s.
+Each of these runs had idle data at 0 and took 4 to 30 s.
 
 ## 7 Macro Models
 
