@@ -189,19 +189,38 @@ values, all taken from the Line-Card Interface Specification.
 
 The top-level test is built by Verilator from rtl/rz_lc_pkg.sv, the files
 of dv/lc_tb, the cell and macro models and the netlist, with the build's
-parameters set on tb_rz_lc_top. The testbench reads
-no signal inside the block, so it runs unchanged. It passes when it prints
-TEST PASSED and `dv/model/check_lc_trace.py` accepts its trace. The checker
-modules of rtl/assert are not bound.
+parameters set on tb_rz_lc_top. The testbench reads no signal inside the
+block, so it runs unchanged. It passes when it prints TEST PASSED and
+`dv/model/check_lc_trace.py` accepts its trace. The checker modules of
+rtl/assert are not bound.
 
-The results in the following table were measured with `make gate-lc JOBS=2`
-while the small build was its only build, on the small-build netlist
-synthesized by `make pnr-lc` from the RTL in
-which the ownership bits moved into the register file (110,621 cells with
-two fakeram7_2048x39 and one fakeregfile_128x64). On a machine shared with
-other builds the Verilator build of the netlist took 52 minutes at a peak of
-4.0 GB.
-GATE_LC_TEST was deq_basic in that run. The test list marks deq_basic as a
+The results of the layout build in the following table were measured with
+`make gate-lc JOBS=2` on the netlist synthesized by `make pnr-lc` from the
+RTL in which a head report after an arrival sees the shadow with the arrival
+applied (27,959 cells with two fakeram7_2048x39 and one
+fakeregfile_128x64). On a machine shared with a layout and a synthesis run,
+the whole target took 8 minutes, of which the Verilator build of the netlist
+took 7 minutes 44 s with two jobs. Its largest process peaked at 2.3 GB. The
+netlist gave the same trace as the RTL in the test list. The other tests of
+the table were run by hand with the same build and trace check.
+
+| Run | Result |
+|---|---|
+| Reset of 1 cycle, idle data at 0 | Pass, 8 responses, 13 reports, 8 descriptors and 8 releases |
+| Reset of 1 cycle, idle data at X | Pass, as above |
+| Reset of 8 cycles, idle data at 0 | Pass, as above |
+| Reset of 8 cycles, idle data at X | Pass, as above |
+| same_queue_append_dequeue, amber_fox | Pass, 0 mismatches over 138 events (17 cells enqueued, granted, dequeued and released) |
+| enq_basic, regs_access, reset_mid_traffic, report_bound, amber_fox | Pass, with no mismatch in the trace check |
+| random_traffic, amber_fox, cobalt_heron and quiet_river | Pass, with no mismatch in the trace check |
+
+The results of the small build in the following table were measured with
+`make gate-lc JOBS=2` while the small build was its only build, on the
+small-build netlist synthesized by `make pnr-lc` from the RTL in which the
+ownership bits moved into the register file (110,621 cells with two
+fakeram7_2048x39 and one fakeregfile_128x64). On a machine shared with other
+builds the Verilator build of the netlist took 52 minutes at a peak of
+4.0 GB. GATE_LC_TEST was deq_basic in that run. The test list marks deq_basic as a
 known issue (head reports held back past HEAD_BOUND), and the netlist failed
 the trace check in the same way, with one head report sent 72 cycles after
 it was owed against the bound of 48. The other tests of the table were run
@@ -219,7 +238,7 @@ by hand on the same build.
 
 The testbench and reference model changed after the build, and the hand
 runs used the built testbench with the newer trace check. The routed netlist
-has not been simulated.
+of neither build has been simulated.
 
 ## 7 Known Issues
 
