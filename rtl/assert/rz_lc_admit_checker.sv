@@ -182,10 +182,21 @@ module rz_lc_admit_checker
   a_response_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !m_enq_rsp_valid_o && (pause_o == '0));
 
+  // Accepts before a reset must not reach past it, so the history is reset
+  // rather than taken with $past.
+  logic [ENQ_RSP_LATENCY-1:0] accept_history_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      accept_history_q <= '0;
+    end else begin
+      accept_history_q <= ENQ_RSP_LATENCY'({accept_history_q, accept});
+    end
+  end
+
   a_response_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_enq_rsp_valid_o == $past(
-      accept, ENQ_RSP_LATENCY
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_enq_rsp_valid_o == accept_history_q[ENQ_RSP_LATENCY-1]);
 
   a_response_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
