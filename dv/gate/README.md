@@ -238,13 +238,13 @@ The testbench and reference model changed after the build, and the hand
 runs used the built testbench with the newer trace check. The routed netlist
 of neither build has been simulated.
 
-These results were taken with earlier macro models, which took the write mask
-of the register file as active high. The current models leave the mask
-polarity unknown unless a plusarg assumes it (section 7.2). With the current
-models the reset check was run again in Icarus, on a small-build and on a
-layout-build netlist of `make pnr-lc` that hold the register file. Both gave
-the results in the following table. The Verilator top-level test was not run
-again.
+The results of both tables were taken with earlier macro models, which took
+the write mask of the register file as active high. The current models leave
+the mask polarity unknown unless a plusarg assumes it (section 7.2). With the
+current models the reset check was run again in Icarus, on a small-build and
+on a layout-build netlist of `make pnr-lc` that hold the register file. Both
+gave the results in the following table. The Verilator top-level test was not
+run again.
 
 | Plusargs of the reset runs | Reset of 1 cycle | Reset of 8 cycles |
 |---|---|---|
