@@ -404,6 +404,11 @@ GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc_$(GATE_LC_SIZE)
 GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv
 GATE_LC_PARAMS   = $(filter -G%,$(shell cat rtl/rz_lc_$(GATE_LC_SIZE).f 2>/dev/null))
 
+# The register file's Liberty file states neither the write mask's polarity nor
+# a read of the word written at the same edge. The runs take the manager's own
+# assumptions, which the README lists as a known issue.
+GATE_LC_MACRO_ARGS := +FAKEREGFILE_WMASK=active_high +FAKEREGFILE_SAME_WORD=masked_bits
+
 .PHONY: gate-lc
 
 gate-lc:
@@ -425,6 +430,7 @@ gate-lc:
 	    log=$(GATE_LC_DIR)/reset/reset_$${cycles}_$${data}.log; \
 	    flag=; if [ $$data = unknown ]; then flag=+UNKNOWN_DATA; fi; \
 	    if vvp -n $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp +RESET_CYCLES=$$cycles $$flag \
+	         $(GATE_LC_MACRO_ARGS) \
 	         > $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
 	      echo "pass  reset of $$cycles cycle(s), $$data idle data"; \
 	    else \
@@ -434,6 +440,7 @@ gate-lc:
 	done; \
 	run=$(GATE_LC_DIR)/top/run; \
 	if (cd $$run && $(GATE_LC_DIR)/top/tb_rz_lc_top +TEST=$(GATE_LC_TEST) +SEED=$(GATE_LC_SEED) \
+	      $(GATE_LC_MACRO_ARGS) \
 	      > sim.log 2>&1) \
 	     && grep -q "TEST PASSED" $$run/sim.log \
 	     && $(PYTHON) dv/model/check_lc_trace.py $$run/trace.log > $$run/model_check.log 2>&1; then \
