@@ -185,7 +185,7 @@ lint-slang-lc-%:
 # The N x N loops of the large build exceed read_slang's default unroll limit
 SLANG_UNROLL := --unroll-limit 1000000
 
-# The scheduler's large build needs about 16 GB and 15 minutes to
+# The scheduler's large build needs about 16 GB and 20 minutes to
 # elaborate, so CI elaborates the small and formal builds, which hold every
 # unit, and elab-large runs before a release.
 
@@ -326,7 +326,7 @@ pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
 
 # Line-card manager: the large build synthesized and timed whole, unit by unit,
-# or as a top over unit timing models, and the small build laid out with its
+# or as a top over unit timing models, and the layout build laid out with its
 # RAM macros
 .PHONY: synth-lc synth-lc-units synth-lc-top pnr-lc
 
@@ -392,26 +392,37 @@ gate:
 	fi; \
 	exit $$failed
 
-# The line-card manager's small-build netlist, synthesized by make pnr-lc,
-# runs the same two checks, with macro models of dv/gate in place of the RAMs
-# and dv/model/check_lc_trace.py as the trace check.
-GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/small_pnr/results/asap7/rz_lc_small/base/1_2_yosys.v
-GATE_LC_TEST    ?= fill_and_grant_consecutive
+# The line-card manager's netlist of build GATE_LC_SIZE, synthesized by make
+# pnr-lc, runs the same two checks, with macro models of dv/gate in place of
+# the RAMs and dv/model/check_lc_trace.py as the trace check. Both testbenches
+# take the build's parameters from the -G lines of its rtl/rz_lc_<size>.f.
+GATE_LC_SIZE    ?= layout
+GATE_LC_NETLIST ?= $(abspath $(BUILD))/lcsyn/$(GATE_LC_SIZE)_pnr/results/asap7/rz_lc_$(GATE_LC_SIZE)/base/1_2_yosys.v
+GATE_LC_TEST    ?= same_queue_append_dequeue
 GATE_LC_SEED    ?= amber_fox
-GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc
+GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc_$(GATE_LC_SIZE)
 GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv
+GATE_LC_PARAMS   = $(filter -G%,$(shell cat rtl/rz_lc_$(GATE_LC_SIZE).f 2>/dev/null))
+
+# The register file's Liberty file states neither the write mask's polarity nor
+# a read of the word written at the same edge. The runs take the manager's own
+# assumptions, which the README lists as a known issue.
+GATE_LC_MACRO_ARGS := +FAKEREGFILE_WMASK=active_high +FAKEREGFILE_SAME_WORD=masked_bits
 
 .PHONY: gate-lc
 
 gate-lc:
 	@test -n "$(FLOW_HOME)" || { echo "gate-lc: FAIL, FLOW_HOME is not set"; exit 1; }
 	@test -f "$(GATE_LC_NETLIST)" || { echo "gate-lc: FAIL, no netlist at $(GATE_LC_NETLIST)"; exit 1; }
+	@test -n "$(GATE_LC_PARAMS)" \
+	  || { echo "gate-lc: FAIL, no -G parameters in rtl/rz_lc_$(GATE_LC_SIZE).f"; exit 1; }
 	@mkdir -p $(GATE_LC_DIR)/reset $(GATE_LC_DIR)/top/run
 	iverilog -g2012 -s tb_rz_lc_gate_reset -o $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp \
+	  -DGATE_LEVEL $(patsubst -G%,-Ptb_rz_lc_gate_reset.%,$(GATE_LC_PARAMS)) \
 	  -c dv/gate/cells.f $(GATE_LC_MODELS) $(GATE_LC_NETLIST) dv/gate/tb_rz_lc_gate_reset.sv
 	$(VERILATOR) $(VL_GATE_FLAGS) rtl/rz_lc_pkg.sv -f dv/lc_tb/files.f -f dv/gate/cells.f \
-	  $(GATE_LC_MODELS) $(GATE_LC_NETLIST) --top-module tb_rz_lc_top --Mdir $(GATE_LC_DIR)/top \
-	  -o tb_rz_lc_top > $(GATE_LC_DIR)/top/build.log 2>&1 \
+	  $(GATE_LC_MODELS) $(GATE_LC_NETLIST) --top-module tb_rz_lc_top $(GATE_LC_PARAMS) \
+	  --Mdir $(GATE_LC_DIR)/top -o tb_rz_lc_top > $(GATE_LC_DIR)/top/build.log 2>&1 \
 	  || { echo "gate-lc: FAIL, see $(GATE_LC_DIR)/top/build.log"; exit 1; }
 	@failed=0; \
 	for cycles in $(GATE_RESETS); do \
@@ -419,6 +430,7 @@ gate-lc:
 	    log=$(GATE_LC_DIR)/reset/reset_$${cycles}_$${data}.log; \
 	    flag=; if [ $$data = unknown ]; then flag=+UNKNOWN_DATA; fi; \
 	    if vvp -n $(GATE_LC_DIR)/reset/tb_rz_lc_gate_reset.vvp +RESET_CYCLES=$$cycles $$flag \
+	         $(GATE_LC_MACRO_ARGS) \
 	         > $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
 	      echo "pass  reset of $$cycles cycle(s), $$data idle data"; \
 	    else \
@@ -428,6 +440,7 @@ gate-lc:
 	done; \
 	run=$(GATE_LC_DIR)/top/run; \
 	if (cd $$run && $(GATE_LC_DIR)/top/tb_rz_lc_top +TEST=$(GATE_LC_TEST) +SEED=$(GATE_LC_SEED) \
+	      $(GATE_LC_MACRO_ARGS) \
 	      > sim.log 2>&1) \
 	     && grep -q "TEST PASSED" $$run/sim.log \
 	     && $(PYTHON) dv/model/check_lc_trace.py $$run/trace.log > $$run/model_check.log 2>&1; then \
