@@ -33,7 +33,8 @@ pause: mode prove
 report: mode bmc
 report_turnover: mode prove
 turnover: mode cover
-timeout 480
+~report_turnover: timeout 480
+report_turnover: timeout 1800
 cells: depth 1
 counts: depth 1
 pause: depth 2

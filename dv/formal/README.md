@@ -33,7 +33,8 @@ once (JOBS), or as many as the job slots allow under `make -j` from the
 repository root. Each run writes its SymbiYosys folder and log under the build
 folder, and `summary.txt` there lists the status and wall time of every run.
 The target fails unless every run reports PASS. A counterexample, an
-inconclusive induction (UNKNOWN), a timeout of 480 s, a tool error and a
+inconclusive induction (UNKNOWN), a timeout (480 s, and 1,800 s for
+lc_top.report_turnover), a tool error and a
 missing status all count as failures. The runs of known issues (KNOWN in the
 Makefile) are reported in `summary.txt` with their status, and they fail the
 target only when they end without a PASS or FAIL verdict.
@@ -311,11 +312,12 @@ time limit and the wall time of each run. The target took 348 s of wall time
 and 621 s of processor time, of which lc_top.report_turnover used 294 s. The
 bounded run of 42 cycles that it replaced took 24 s, so the manager's runs
 cost about 300 processor seconds more than before. Started alone on the same
-machine under other load, lc_top.report_turnover took 399 s of its 480 s.
+machine under other load, lc_top.report_turnover took 399 s. Its limit is
+1,800 s, so that the guard stays far above the run on a slower machine.
 
 | Run | Status | Limit (s) | Seconds |
 |---|---|---|---|
-| lc_top.report_turnover | PASS, proof | 480 | 327 |
+| lc_top.report_turnover | PASS, proof | 1800 | 327 |
 | lc_top.cells | PASS, proof | 480 | 121 |
 | lc_top.counts | PASS, proof | 480 | 92 |
 | lc_top.turnover | PASS, cover reached in step 41 | 480 | 124 |
