@@ -669,8 +669,8 @@ Severity is rated as in section 2.
        of its kind standing then (section 7.5). The model, both checkers,
        the report unit testbench and the system occupancy model follow it.
      - Model tests of the cut; every lc top test and the system tests. The
-       formal run lc_top.report_turnover still checks the earlier rule and
-       is a known issue
+       formal run lc_top.report_turnover proves the corrected rule by
+       k-induction (18 cycles)
    * - C6
      - Cell conservation, one state per address, FIFO order and the group
        counts held only to 20 cycles from reset, within which at most one

@@ -197,7 +197,7 @@ listed in the following table.
 | Asynchronous round decision after the slot boundary | make test / make test-long (unit async_all) | B + 8 in every round (target 8 cycles), 1,029 rounds at N = 64 |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells. The polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
-| Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The manager's six runs are given in its own table, with lc_top.report_turnover a known issue |
+| Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The manager's six runs are given in its own table |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
 | Mutants | make mutants | 29 of the scheduler's 30 rows killed, and row 14 waived and proved equivalent. Every one of the line-card manager's 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn from rz_lc_buffer and rz_lc_regfile in their place |
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them. 38 of 38 cover points hit. N = 64 builds are not instrumented |
@@ -346,7 +346,7 @@ simulation figure comes from the small build, unless the row names another.
 | System test with flushes under traffic | make test (unit system_flush) | 448 cells flushed of 451 targeted, 67 arrivals during flushes kept and delivered, 2,921 cells delivered, no scheduler error |
 | System test with one manager reset alone under traffic | make test (unit system_manager_reset) | 107 queued cells lost at the reset, their 106 counts left at the scheduler each returned as one unexpected grant, 1 release error, the other three cards unaffected, 6,146 cells delivered |
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
-| Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound holds to 20 cycles, and the 42-cycle run is a known issue |
+| Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound of section 7.5 is proved by k-induction (lc_top.report_turnover, 18 cycles) |
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
 | Coverage of the manager's RTL, lines and branches (target 90 % each) and its 26 cover points | make coverage (coverage-lc) | Lines 96.8 % (210 of 217 Verilator points), branches 96.0 % (265 of 276), 26 of 26 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
@@ -443,12 +443,12 @@ None is listed at present. No known issue corrupts data or hangs the block.
   test fill_and_grant_consecutive passes, and deq_basic fails the trace check
   on that netlist with a head report 72 cycles after it was owed (bound 48),
   the fault of design review row C2 that the current RTL fixes.
-- Line-card manager: the formal run lc_top.report_turnover (42 cycles) checks
-  an earlier, stricter form of the count bound and fails in step 21 on a
-  trace that section 7.5 allows (design review row C5). With the corrected
-  rule the run did not finish within its 480 s limit, so the count bound is
-  formally checked to 20 cycles only. The head bound is not in the formal
-  harness.
+- Line-card manager: the count bound of section 7.5 is proved by k-induction
+  (lc_top.report_turnover, 18 cycles) on a design whose configuration inputs
+  are cut, and the proof takes as an assumption the bound of the queue
+  lengths by CELLS that lc_top.cells proves. The head bound is not in the
+  formal harness, because a bounded run that could reach a head deadline
+  needs about 27 cycles and an induction of at least 24.
 - Line-card manager: the proofs hold at the formal build and read the
   ownership view of rz_lc_buffer, which exists only without the ASAP7
   macros. No simulation runs the macro build of rz_lc_regfile, and the
