@@ -350,7 +350,7 @@ simulation figure comes from the small build, unless the row names another.
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
 | Coverage of the manager's RTL, lines and branches (target 90 % each) and its 26 cover points | make coverage (coverage-lc) | Lines 96.8 % (210 of 217 Verilator points), branches 96.0 % (265 of 276), 26 of 26 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
-| Gate-level run of the small build's netlist from the layout attempt | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. fill_and_grant_consecutive passes the reference model's trace check on the netlist in Verilator. The netlist predates the head-bound change (see the known issues) |
+| Gate-level run of the layout build's synthesized netlist (27,959 cells with three macros), with the macro models under the register file assumptions given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
 
 ### Timing of the large build
 
@@ -389,7 +389,9 @@ been run whole.
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
-None is listed at present. No known issue corrupts data or hangs the block.
+Two are listed, buffer_hazards_macro_same_word and buffer_hazards_macro_mask
+(see the register file below). No known issue corrupts data or hangs either
+block under the stated assumptions on the register file macro.
 
 - The whole-design timing of the large build over unit timing models (make
   synth) has no figure yet, after one attempt. The Liberty timing model of
@@ -438,26 +440,34 @@ None is listed at present. No known issue corrupts data or hangs the block.
 - Line-card manager: make synth-lc of the whole large build has not been run
   on this RTL. The large build is timed unit by unit and over unit timing
   models instead (see above).
-- Line-card manager: make gate-lc ran on the netlist of the layout attempt,
-  built from the RTL before the report unit's head-bound change. Its default
-  test fill_and_grant_consecutive passes, and deq_basic fails the trace check
-  on that netlist with a head report 72 cycles after it was owed (bound 48),
-  the fault of design review row C2 that the current RTL fixes.
+- Line-card manager: make gate-lc runs the layout build, whose 4 outputs are
+  fewer than several top tests name. flush_output, flush_race and
+  head_grant_fastest fail at that build because they address outputs above
+  3, and deq_basic and fill_and_grant_consecutive pass there only because
+  such an output wraps onto 0 to 3. Only same_queue_append_dequeue is listed
+  at the layout build, and the other top tests run at the small and large
+  builds.
 - Line-card manager: the count bound of section 7.5 is proved by k-induction
   (lc_top.report_turnover, 18 cycles) on a design whose configuration inputs
   are cut, and the proof takes as an assumption the bound of the queue
   lengths by CELLS that lc_top.cells proves. The head bound is not in the
   formal harness, because a bounded run that could reach a head deadline
   needs about 27 cycles and an induction of at least 24.
-- Line-card manager: the proofs hold at the formal build and read the
-  ownership view of rz_lc_buffer, which exists only without the ASAP7
-  macros. No simulation runs the macro build of rz_lc_regfile, and the
-  polarity of the macro's write mask is taken as active high, which its
-  Liberty file does not state. A dequeue's one-bit set and a release check's
-  read can meet on one word in one cycle, and the design relies on the macro
-  leaving only the masked bit undefined in that read (that bit is forwarded),
-  which the Liberty file does not state either. The gate-level model of
-  dv/gate assumes the same.
+- Line-card manager: the ownership register file relies on two properties of
+  the fakeregfile_128x64 macro that its Liberty and LEF files do not state.
+  The write mask is taken as active high, and a read of the word written at
+  the same edge is taken to leave only the written bits undefined (rz_lc_buffer
+  forwards those). A dequeue's one-bit set and a release check's read can meet
+  on one word in one cycle, so both are needed. The buffer and queue unit
+  testbenches run on the macro models of dv/gate at the small and large
+  builds under these two assumptions and pass. The models make everything
+  the files leave open undefined, and the two known_issue runs,
+  buffer_hazards_macro_same_word and buffer_hazards_macro_mask, each drop one
+  assumption and fail: a release of an owned address is refused as a release
+  error, and the address is not returned to the free list. Both must be
+  confirmed for the macro before it is used. The proofs hold at the formal
+  build on the behavioural model and read its ownership view, which the
+  macro build does not have.
 - Line-card manager: rz_lc_dequeue has no unit testbench and is tested
   through the top testbench and the system tests. The fastest-grant tests
   drive slot_start_i every second cycle, because the scheduler grants at most
