@@ -385,6 +385,29 @@ timed. These figures were taken by running the steps of make synth-lc-top by
 hand on the unit netlists of make synth-lc-units. make synth-lc-top has not
 been run whole.
 
+### Layout of the layout build
+
+The small build synthesizes to 110,621 cells, past the 40,000 cells above
+which a block is laid out at reduced size. make pnr-lc therefore lays out
+the layout build (4 outputs, 4 classes, 2 sources, 1,024 cells), which keeps
+the small build's buffer depth and RAM macros, at 25 % core utilization and
+both corners, with the manager's configuration and SDC. The following table
+gives its result on the RTL of this release.
+
+| Figure | Value |
+|---|---|
+| Cells (logic, and taps, fill and decap) | 27,766 and 122,701 |
+| Flip-flops | 2,711 |
+| RAM macros | 3 (two fakeram7_2048x39, one fakeregfile_128x64) |
+| Nets routed, unrouted | 27,807, 0 |
+| Router DRC violations | 0 |
+| Worst setup and hold slack at the slow corner (WC) | +29.6 ps, +91.8 ps |
+| Worst setup and hold slack at the fast corner (BC) | +513.2 ps, +37.2 ps |
+
+Detailed routing peaked at 13.8 GB with four threads and took about 90
+minutes. make gate-lc ran on the synthesized netlist of the same run and
+passed (see the measured results).
+
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
@@ -425,18 +448,14 @@ block under the stated assumptions on the register file macro.
   by their single runs, and no whole two-slot run of the final tree was
   made. The margin under 120 minutes is therefore smaller than the measured
   19 minutes suggests.
-- Line-card manager: the layout of the small build (make pnr-lc) has no
-  result. Its synthesis gave 110,621 cells with two fakeram7_2048x39 and one
-  fakeregfile_128x64, about 3.7 times the cell count that routes in an hour
-  here. After clock-tree synthesis the slow corner missed setup by 9.55 ps
-  (total -16.06 ps) at prdata_o[8], on a path from the QUEUE_INDEX register
-  through the queue's 128-to-1 length multiplexer and the register read
-  multiplexer, whose 705 ps output budget loses 420 to 550 ps of clock
-  insertion delay. Hold at the fast corner was +0.03 ps after hold
-  buffers. Routing had not finished when the run was stopped, so no figure
-  of routed nets, router DRC or final slack exists. This was one attempt, on
-  the RTL before the report unit's head-bound change. The fix planned for the
-  path is a registered length read in rz_lc_queue.
+- Line-card manager: the small build is not laid out. Its one layout attempt
+  (110,621 cells) missed setup at the slow corner by 9.55 ps after clock-tree
+  synthesis, at prdata_o[8] on a path from the QUEUE_INDEX register through
+  the queue's 128-to-1 length multiplexer and the register read multiplexer,
+  whose 705 ps output budget loses 420 to 550 ps of clock insertion delay. It
+  was stopped in detailed routing. At the layout build the same path has a
+  16-to-1 multiplexer and meets the clock. A registered length read in
+  rz_lc_queue would remove the path from the small and large builds.
 - Line-card manager: make synth-lc of the whole large build has not been run
   on this RTL. The large build is timed unit by unit and over unit timing
   models instead (see above).
