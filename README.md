@@ -27,7 +27,15 @@ class, keeps lossless classes loss-free with priority flow control, reports
 its queues to the scheduler in the scheduler's own report format, and
 dequeues one cell for every grant. It is specified in the *Ritzville-OCS
 Line-Card VOQ Manager Interface Specification* (ports in section 2, registers
-in section 8), is usable alone, and is new work outside release 1.0.
+in section 8), and is usable alone.
+
+The manager is at its own release 1.0. Its ID register reads 0x4C430100,
+version 1.0, and every feature of its specification is present. Its large
+build meets 425 MHz unit by unit and over unit timing models after synthesis
+(make synth-lc-units, make synth-lc-top), its layout build meets both
+corners with every net routed (make pnr-lc), and that netlist passes make
+gate-lc. No known issue corrupts data or hangs it, provided that the register
+file macro keeps the two properties given in the known issues.
 
 ## Block diagram
 
