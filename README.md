@@ -32,7 +32,8 @@ in section 8), and is usable alone.
 The manager is at its own release 1.0. Its ID register reads 0x4C430100,
 version 1.0, and every feature of its specification is present. Its large
 build meets 425 MHz unit by unit and over unit timing models after synthesis
-(make synth-lc-units, make synth-lc-top), its layout build meets both
+(make synth-lc-units, and the steps of make synth-lc-top on its unit
+netlists), its layout build meets both
 corners with every net routed (make pnr-lc), and that netlist passes make
 gate-lc. No known issue corrupts data or hangs it, provided that the register
 file macro keeps the two properties given in the known issues.
