@@ -426,22 +426,29 @@ Two are listed, buffer_hazards_macro_same_word and buffer_hazards_macro_mask
 block under the stated assumptions on the register file macro.
 
 - The whole-design timing of the large build over unit timing models (make
-  synth) has no figure yet, after one attempt. The Liberty timing model of
-  rz_voq_state at N = 64 was written (about 8 minutes per corner on a shared
-  machine), and OpenSTA read it, linked it into the top-level netlist built
-  from the empty copies of the units and timed its boundary paths, so the
-  method works. rz_weight_sorter, rz_greedy_matcher and rz_iter_matcher were
-  synthesized at N = 64, but no model of them was finished when the run was
-  stopped (the model of rz_greedy_matcher had run for 48 minutes, and a
-  second model of rz_voq_state was ended by the machine's memory limit while
-  other builds shared it), and rz_async_engine, rz_reconfig_seq and rz_regs
-  were not reached. The top-level timing script has since been fixed: each
-  path search freed the results of the one before, so it would have crashed
-  at its first figure. The fixed script timed the line-card manager's top
-  over its unit models, and no second attempt at the scheduler was made.
-  The earlier flat synthesis of rz_top at N = 64 (8,820,317 cells) could not
-  be timed in 24 GB, and the unit results of make synth-units stand as the
-  full-size timing.
+  synth) has no complete figure after two attempts. OpenSTA's
+  write_timing_model times each input bit of a unit on its own, with a
+  filtered arrival search from that bit and a visit of every timing endpoint,
+  once for a rising and once for a falling input, so its run time grows with
+  the product of input bits and endpoints. In the second attempt, on this
+  RTL, the models of rz_regs (2,786 input bits) and rz_reconfig_seq (2,995)
+  took under a minute and about 7 minutes, and that of rz_async_engine
+  (88,700 input bits, 31,688 flip-flops) about 42 minutes. The model of
+  rz_voq_state (2,941 input bits, 226,764 flip-flops) reached 11.1 GB after
+  38 minutes without finishing, and it was ended so that the manager's layout
+  could route in the remaining memory. rz_greedy_matcher (135,302 input bits)
+  was synthesized, and rz_iter_matcher (86,332) and rz_weight_sorter (90,116
+  input bits, 146,370 flip-flops) were not reached. Their models were
+  estimated at hours each and were not run. With the three finished models in
+  place and the other four units left as black boxes, the steps of make synth
+  gave worst setup slacks at the slow corner of +1034.1 ps between units
+  (rz_regs to rz_reconfig_seq), +400.6 ps from input ports into units,
+  +891.4 ps from units to output ports and +448.5 ps from input to output
+  ports. Paths into or out of the four units without a model, among them the
+  chains through rz_voq_state of design review D15, are not timed there. In
+  the first attempt the model of rz_voq_state was written and linked, and
+  the others were not finished. The unit results of make synth-units stand
+  as the full-size timing.
 - The flow passes N_PORTS to a unit synthesized on its own as a top
   parameter, and with the slang front end the unit keeps its default of 64.
   make synth and make synth-units therefore synthesize every unit at N = 64
