@@ -17,8 +17,10 @@ synth-units), the N = 4 layout meets both corners with every net routed
 (make pnr), and its netlist passes make gate. The layout, the gate run and
 the synthesis of rz_regs predate the register unit's last change, in which
 every error counter takes the counter clear at its cycle at the ports. The
-whole design at N = 64 is synthesized, but its timing does not fit in 24 GB,
-so the unit results stand as the full-size timing (see the known issues).
+whole design at N = 64 is synthesized, but its flat timing does not fit in
+24 GB, and the timing over unit models (make synth) has only a partial
+figure after two attempts, so the unit results stand as the full-size timing
+(see the known issues).
 
 The repository also holds the scheduler's first companion block, the
 line-card VOQ manager (rz_lc_top). It manages one line card's shared cell
