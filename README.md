@@ -438,10 +438,12 @@ block under the stated assumptions on the register file macro.
   (88,700 input bits, 31,688 flip-flops) about 42 minutes. The model of
   rz_voq_state (2,941 input bits, 226,764 flip-flops) reached 11.1 GB after
   38 minutes without finishing, and it was ended so that the manager's layout
-  could route in the remaining memory. rz_greedy_matcher (135,302 input bits)
-  was synthesized, and rz_iter_matcher (86,332) and rz_weight_sorter (90,116
-  input bits, 146,370 flip-flops) were not reached. Their models were
-  estimated at hours each and were not run. With the three finished models in
+  could route in the remaining memory. A second run of it, and the model of
+  rz_greedy_matcher (135,302 input bits), were ended after 8 minutes when
+  the memory of the machine ran short, and the synthesis of rz_iter_matcher
+  (86,332 input bits) was ended likewise. rz_weight_sorter (90,116 input
+  bits, 146,370 flip-flops) was not reached. The models of the three
+  matchers and the sorter are estimated at hours each. With the three finished models in
   place and the other four units left as black boxes, the steps of make synth
   gave worst setup slacks at the slow corner of +1034.1 ps between units
   (rz_regs to rz_reconfig_seq), +400.6 ps from input ports into units,
