@@ -404,10 +404,10 @@ GATE_LC_DIR     := $(abspath $(BUILD))/gate_lc_$(GATE_LC_SIZE)
 GATE_LC_MODELS  := dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv
 GATE_LC_PARAMS   = $(filter -G%,$(shell cat rtl/rz_lc_$(GATE_LC_SIZE).f 2>/dev/null))
 
-# The register file's Liberty file states neither the write mask's polarity nor
-# a read of the word written at the same edge. The runs take the manager's own
-# assumptions, which the README lists as a known issue.
-GATE_LC_MACRO_ARGS := +FAKEREGFILE_WMASK=active_high +FAKEREGFILE_SAME_WORD=masked_bits
+# The register file's Liberty file does not state the write mask's polarity.
+# The runs take the manager's assumption of an active-high mask, which the
+# README lists as a known issue.
+GATE_LC_MACRO_ARGS := +FAKEREGFILE_WMASK=active_high
 
 .PHONY: gate-lc
 

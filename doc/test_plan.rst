@@ -710,7 +710,8 @@ c_drop_shared_limit        rz_lc_admit     A response with reason SHARED_LIMIT
 c_pause_rise               rz_lc_admit     A pause_o bit rises
 c_reserve_refused          rz_lc_admit     FREE <= R while SH_USED is below SHARED_SIZE
 c_forward                  rz_lc_buffer    A release check takes its bit from the forwarded set
-c_read_meets_set           rz_lc_buffer    A check read and an ownership set meet on one word
+c_read_meets_clear         rz_lc_buffer    A check read and an ownership clear meet on one word
+c_word_forward             rz_lc_buffer    A passed check takes the word of the check before
 c_first_set_of_word        rz_lc_buffer    A set to a word that is not yet valid
 c_check_meets_set          rz_lc_buffer    A release check of the address that departs in that cycle
 c_every_word               rz_lc_buffer    Every word of the ownership register file is valid

@@ -85,12 +85,19 @@ module rz_lc_buffer
 
   logic [      WORDS-1:0] word_valid;
   logic                   set_valid_q;
-  logic                   set_written_q;
+  logic                   set_write_q;
   logic [     ADDR_W-1:0] set_addr_q;
+  logic                   clear_valid_q;
+  logic [     ADDR_W-1:0] clear_addr_q;
   logic                   check_read;
   logic [WORD_ADDR_W-1:0] check_read_word;
   logic                   check_word_valid_q;
+  logic                   check_collide_q;
   logic [     WORD_W-1:0] check_word;
+  logic [     WORD_W-1:0] check_base;
+  logic [     WORD_W-1:0] head_bit;
+  logic [     WORD_W-1:0] forward_bit;
+  logic [     WORD_W-1:0] resolved_word_q;
   logic                   check_forward;
   logic                   owned_head;
   logic                   own_write;
@@ -101,20 +108,35 @@ module rz_lc_buffer
   logic [     WORD_W-1:0] own_write_mask;
   logic                   join_cell;
 
-  // Dequeue sets, written in the next cycle
+  // Dequeue sets, pending in the E cycle and written in the D cycle after
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      set_valid_q   <= 1'b0;
-      set_written_q <= 1'b0;
+      set_valid_q <= 1'b0;
+      set_write_q <= 1'b0;
     end else begin
-      set_valid_q   <= depart.valid;
-      set_written_q <= set_valid_q;
+      set_valid_q <= depart.valid;
+      set_write_q <= set_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (depart.valid) begin
       set_addr_q <= depart.addr;
+    end
+  end
+
+  // Passed checks, cleared in the E cycle after
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      clear_valid_q <= 1'b0;
+    end else begin
+      clear_valid_q <= join_cell;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (join_cell) begin
+      clear_addr_q <= release_head;
     end
   end
 
@@ -125,38 +147,57 @@ module rz_lc_buffer
   assign check_read_word = (release_count != '0) ? release_head[ADDR_W-1:BIT_W]
                                                  : s_rel_addr_i[ADDR_W-1:BIT_W];
 
+  // A read that meets the clear of its own word is not used, because the
+  // register file gives no read data for a word written at the same edge.
+  // The check takes the word of the check before it instead.
   always_ff @(posedge clk_i) begin
-    if (check_read) begin
+    if (!rst_ni) begin
+      check_word_valid_q <= 1'b0;
+      check_collide_q    <= 1'b0;
+    end else if (check_read) begin
       check_word_valid_q <= word_valid[check_read_word];
+      check_collide_q    <= clear_valid_q
+                         && (clear_addr_q[ADDR_W-1:BIT_W] == check_read_word);
     end
   end
 
   // Release check
   // The check sees the ownership at the start of the cycle. The set written
-  // in the cycle of the read is forwarded, because the read may miss it. A
-  // set in the cycle of the check comes from a dequeue that the release
-  // preceded, so the release is an error and the set still takes effect.
-  assign check_forward = set_written_q && (set_addr_q == release_head);
-  assign owned_head = check_forward || (check_word_valid_q && check_word[release_head[BIT_W-1:0]]);
+  // in the check cycle is forwarded, because the read came before it. A set
+  // from a dequeue in the check cycle itself is not seen, so a release that
+  // preceded its dequeue is an error and the set still takes effect.
+  assign head_bit = WORD_W'(1) << release_head[BIT_W-1:0];
+  assign check_base = check_collide_q ? resolved_word_q
+                                      : (check_word_valid_q ? check_word : '0);
+  assign check_forward = set_write_q && (set_addr_q == release_head);
+  assign owned_head = check_forward || check_base[release_head[BIT_W-1:0]];
   assign join_cell = release_pop && owned_head;
   assign events.release_error = release_pop && !owned_head;
 
-  // Ownership writes, sets in E cycles and clears in D cycles
-  // Every check writes its clear, passed or failed, so that the write enable
-  // does not wait for the read data. A failed check finds its bit clear.
+  // Word after the check, for a next check of the same word
+  assign forward_bit = (set_write_q && (set_addr_q[ADDR_W-1:BIT_W] == release_head[ADDR_W-1:BIT_W]))
+                     ? (WORD_W'(1) << set_addr_q[BIT_W-1:0]) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (release_pop) begin
+      resolved_word_q <= (check_base | forward_bit) & ~head_bit;
+    end
+  end
+
+  // Ownership writes, sets in D cycles and clears in E cycles
   // The first set of a word since reset writes the whole word, because the
   // register file is not cleared.
-  assign own_write = set_valid_q || release_pop;
-  assign own_write_addr = set_valid_q ? set_addr_q : release_head;
+  assign own_write = set_write_q || clear_valid_q;
+  assign own_write_addr = set_write_q ? set_addr_q : clear_addr_q;
   assign own_write_word = own_write_addr[ADDR_W-1:BIT_W];
   assign own_write_bit = WORD_W'(1) << own_write_addr[BIT_W-1:0];
-  assign own_write_data = set_valid_q ? own_write_bit : '0;
-  assign own_write_mask = (set_valid_q && !word_valid[own_write_word]) ? '1 : own_write_bit;
+  assign own_write_data = set_write_q ? own_write_bit : '0;
+  assign own_write_mask = (set_write_q && !word_valid[own_write_word]) ? '1 : own_write_bit;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       word_valid <= '0;
-    end else if (set_valid_q) begin
+    end else if (set_write_q) begin
       word_valid[own_write_word] <= 1'b1;
     end
   end
@@ -178,16 +219,23 @@ module rz_lc_buffer
 `ifndef RZ_LC_ASAP7_MACROS
   // Ownership view
   // The checkers and the formal harness read every bit as it stands at the
-  // start of the cycle, which is the model's word, zero while not valid,
-  // with a set waiting for its write. It reads the model's array, which the
-  // macros do not have.
+  // start of the cycle. That is the model's word, zero while not valid, with
+  // a set waiting for its write added and a clear waiting for its write
+  // taken out. It reads the model's array, which the macros do not have.
   logic [CELLS-1:0] owned;
 
   for (genvar w = 0; w < WORDS; w++) begin : g_owned
+    logic [WORD_W-1:0] pending_set;
+    logic [WORD_W-1:0] pending_clear;
+
+    assign pending_set =
+        ((set_valid_q || set_write_q) && (set_addr_q[ADDR_W-1:BIT_W] == WORD_ADDR_W'(w)))
+      ? (WORD_W'(1) << set_addr_q[BIT_W-1:0]) : '0;
+    assign pending_clear =
+        (clear_valid_q && (clear_addr_q[ADDR_W-1:BIT_W] == WORD_ADDR_W'(w)))
+      ? (WORD_W'(1) << clear_addr_q[BIT_W-1:0]) : '0;
     assign owned[w*WORD_W+:WORD_W] =
-        (word_valid[w] ? u_ownership.memory[w] : '0)
-      | ((set_valid_q && (set_addr_q[ADDR_W-1:BIT_W] == WORD_ADDR_W'(w)))
-         ? (WORD_W'(1) << set_addr_q[BIT_W-1:0]) : '0);
+        ((word_valid[w] ? u_ownership.memory[w] : '0) & ~pending_clear) | pending_set;
   end
 `endif
 

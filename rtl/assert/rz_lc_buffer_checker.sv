@@ -42,10 +42,13 @@ module rz_lc_buffer_checker
     // Ownership pipeline
     input logic [      WORDS-1:0] word_valid_i,
     input logic                   set_valid_i,
-    input logic                   set_written_i,
+    input logic                   set_write_i,
     input logic [     ADDR_W-1:0] set_addr_i,
+    input logic                   clear_valid_i,
+    input logic [     ADDR_W-1:0] clear_addr_i,
     input logic                   check_read_i,
     input logic [WORD_ADDR_W-1:0] check_read_word_i,
+    input logic                   check_collide_i,
     input logic                   check_forward_i,
     input logic                   owned_head_i,
     input logic                   own_write_i,
@@ -212,20 +215,32 @@ module rz_lc_buffer_checker
   // Ownership pipeline
   // ---------------------------------------------------------------------------
   logic [     WORD_W-1:0] set_bit;
-  logic [     WORD_W-1:0] head_bit;
+  logic [     WORD_W-1:0] clear_bit;
   logic [      WORDS-1:0] pending_word;
   logic [     ADDR_W-1:0] depart_addr_q;
   logic                   read_q;
   logic [WORD_ADDR_W-1:0] read_word_q;
+  logic                   joins_q;
+  logic [     ADDR_W-1:0] joined_addr_q;
 
   assign set_bit      = WORD_W'(1) << set_addr_i[BIT_W-1:0];
-  assign head_bit     = WORD_W'(1) << checked_addr[BIT_W-1:0];
-  assign pending_word = set_valid_i ? (WORDS'(1) << set_addr_i[ADDR_W-1:BIT_W]) : '0;
+  assign clear_bit    = WORD_W'(1) << joined_addr_q[BIT_W-1:0];
+  assign pending_word = (set_valid_i || set_write_i) ? (WORDS'(1) << set_addr_i[ADDR_W-1:BIT_W])
+                                                     : '0;
 
   always_ff @(posedge clk_i) begin
     depart_addr_q <= depart_addr_i;
     read_q        <= check_read_i;
     read_word_q   <= check_read_word_i;
+    joined_addr_q <= checked_addr;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      joins_q <= 1'b0;
+    end else begin
+      joins_q <= joins;
+    end
   end
 
   a_check_sees_start :
@@ -255,27 +270,59 @@ module rz_lc_buffer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       set_valid_i |-> set_addr_i == depart_addr_q);
 
+  a_set_write_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |=> set_write_i);
+
+  a_set_write_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      set_write_i |-> $past(set_valid_i) && (set_addr_i == $past(set_addr_i)));
+
+  a_set_write_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_write_i |-> !enq_phase_i);
+
+  a_clear_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_valid_i == joins_q);
+
+  a_clear_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_valid_i |-> clear_addr_i == joined_addr_q);
+
   a_forward_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check && set_written_i && (set_addr_i == checked_addr) |-> check_forward_i && owned_head_i);
+      check && set_write_i && (set_addr_i == checked_addr) |-> check_forward_i && owned_head_i);
+
+  // A read never meets a set, and a read that meets the clear of its word
+  // is replaced by the word of the check before
+  a_read_not_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_read_i |-> !set_write_i);
+
+  a_read_meets_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_read_i && own_write_i && (own_write_word_i == check_read_word_i) |=> check_collide_i);
+
+  a_collide_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check && check_collide_i |-> $past(own_write_i)
+                                && ($past(own_write_word_i) == checked_addr[ADDR_W-1:BIT_W]));
 
   a_write_one_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_valid_i && check));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_write_i && clear_valid_i));
 
   a_write_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) own_write_i == (set_valid_i || check));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      own_write_i == (set_write_i || clear_valid_i));
 
   a_set_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set_valid_i |-> (own_write_word_i == set_addr_i[ADDR_W-1:BIT_W])
+      set_write_i |-> (own_write_word_i == set_addr_i[ADDR_W-1:BIT_W])
                    && (own_write_data_i == set_bit)
                    && (own_write_mask_i == (word_valid_i[set_addr_i[ADDR_W-1:BIT_W]] ? set_bit
                                                                                     : '1)));
 
   a_clear_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check |-> (own_write_word_i == checked_addr[ADDR_W-1:BIT_W])
-             && (own_write_data_i == '0) && (own_write_mask_i == head_bit));
+      clear_valid_i |-> (own_write_word_i == joined_addr_q[ADDR_W-1:BIT_W])
+                     && (own_write_data_i == '0) && (own_write_mask_i == clear_bit));
 
   // A word is valid once the write of its first set is done
   a_word_valid :
@@ -284,13 +331,16 @@ module rz_lc_buffer_checker
   c_forward :
   cover property (@(posedge clk_i) disable iff (!rst_ni) check && check_forward_i);
 
-  c_read_meets_set :
+  c_read_meets_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      check_read_i && set_valid_i && (check_read_word_i == set_addr_i[ADDR_W-1:BIT_W]));
+      check_read_i && clear_valid_i && (check_read_word_i == clear_addr_i[ADDR_W-1:BIT_W]));
+
+  c_word_forward :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && check_collide_i && owned_head_i);
 
   c_first_set_of_word :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      set_valid_i && !word_valid_i[set_addr_i[ADDR_W-1:BIT_W]]);
+      set_write_i && !word_valid_i[set_addr_i[ADDR_W-1:BIT_W]]);
 
   c_check_meets_set :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -328,10 +378,13 @@ bind rz_lc_buffer rz_lc_buffer_checker #(
     .join_cell_i      (join_cell),
     .word_valid_i     (word_valid),
     .set_valid_i      (set_valid_q),
-    .set_written_i    (set_written_q),
+    .set_write_i      (set_write_q),
     .set_addr_i       (set_addr_q),
+    .clear_valid_i    (clear_valid_q),
+    .clear_addr_i     (clear_addr_q),
     .check_read_i     (check_read),
     .check_read_word_i(check_read_word),
+    .check_collide_i  (check_collide_q),
     .check_forward_i  (check_forward),
     .owned_head_i     (owned_head),
     .own_write_i      (own_write),

@@ -46,8 +46,8 @@ module rz_lc_regfile_checker #(
     end
   end
 
-  // Bits written in the cycle of their read are undefined in the macros
-  assign collision = (wen_i && (waddr_i == raddr_i)) ? wmask_i : '0;
+  // A word written in the cycle of its read is undefined in the macros
+  assign collision = (wen_i && (waddr_i == raddr_i)) ? '1 : '0;
 
   always @(posedge clk_i) begin
     read_q <= ren_i;
