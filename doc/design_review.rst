@@ -616,10 +616,10 @@ Severity is rated as in section 2.
      - High, the large build could not be synthesized
      - The ownership bits are in a two-port register file (rz_lc_regfile,
        one fakeregfile_128x64 in the large build) with a valid flip-flop per
-       word cleared by reset. A dequeue sets its bit by a masked write in the
-       cycle after it, the release check reads its word one cycle ahead and
-       takes the set of the cycle before by forwarding, and every check
-       writes its clear. The timing of section 6.1 is unchanged.
+       word cleared by reset. A dequeue sets its bit by a masked write, the
+       release check reads its word one cycle ahead, and a passed check
+       writes its clear (row C8 gives the write timing). The timing of
+       section 6.1 is unchanged.
      - Unit tests buffer_hazards, buffer_words and buffer_all in the small
        and formal builds; assertions of rz_lc_buffer_checker and
        rz_lc_regfile_checker; proof lc_top.cells
@@ -690,3 +690,20 @@ Severity is rated as in section 2.
        fabric acknowledgments.
      - Unit tests system_flush, system_manager_reset, system_ack_stall and
        system_ack_stall_async
+   * - C8
+     - A release check whose word read met the write of a dequeue's set to
+       the same word. The register file's views do not state the read data
+       of a word written at the same edge, and the check used the unwritten
+       bits of that read. Under a macro that leaves the whole word undefined
+       the check of an owned address failed, which counted a release error
+       and lost the address from the free list.
+     - High, an address could leak with the macro
+     - Sets are written in D cycles, two cycles after their dequeue, and
+       clears in E cycles, one cycle after their check, so a check read
+       never meets a set. A read that meets the clear of its own word is not
+       used, and the check takes the word that the check before it resolved,
+       with that clear and the set written since applied.
+     - Unit tests buffer_hazards_macro and buffer_words_macro at the small
+       and large builds on the macro models, which leave a word written at
+       the edge of its read undefined; cover points c_read_meets_clear and
+       c_word_forward; proofs lc_top.cells and lc_top.counts

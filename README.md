@@ -328,8 +328,10 @@ The manager provides the following features.
 - Free list of a bump counter and a FIFO in a one-port RAM with prefetch, a
   release channel with release errors, and one ownership bit per cell in a
   two-port register file (rz_lc_regfile, one fakeregfile_128x64 macro in the
-  large build), read for the release check one cycle ahead with the set of
-  the cycle before forwarded.
+  large build). The release check reads its word one cycle ahead and never
+  uses a read of a word written at the same edge. Sets are written in D
+  cycles and clears in E cycles, and a read that meets the clear of its own
+  word gives way to the word that the check before it resolved.
 - Reports in the scheduler's format from a shadow of the scheduler's count and
   the pending grants, with the discard timing rule at the serve, count
   reports within 2 x N_OUTPUTS + 8 cycles, head reports with the oldest head
@@ -423,9 +425,9 @@ passed (see the measured results).
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
-Two are listed, buffer_hazards_macro_same_word and buffer_hazards_macro_mask
-(see the register file below). No known issue corrupts data or hangs either
-block under the stated assumptions on the register file macro.
+One is listed, buffer_hazards_macro_mask (see the register file below). No
+known issue corrupts data or hangs either block under the stated assumption
+on the register file macro's write mask.
 
 - The whole-design timing of the large build over unit timing models (make
   synth) has no complete figure after two attempts. OpenSTA's
@@ -492,21 +494,18 @@ block under the stated assumptions on the register file macro.
   lengths by CELLS that lc_top.cells proves. The head bound is not in the
   formal harness, because a bounded run that could reach a head deadline
   needs about 27 cycles and an induction of at least 24.
-- Line-card manager: the ownership register file relies on two properties of
+- Line-card manager: the ownership register file relies on one property of
   the fakeregfile_128x64 macro that its Liberty and LEF files do not state.
-  The write mask is taken as active high, and a read of the word written at
-  the same edge is taken to leave only the written bits undefined (rz_lc_buffer
-  forwards those). A dequeue's one-bit set and a release check's read can meet
-  on one word in one cycle, so both are needed. The buffer and queue unit
-  testbenches run on the macro models of dv/gate at the small and large
-  builds under these two assumptions and pass. The models make everything
-  the files leave open undefined, and the two known_issue runs,
-  buffer_hazards_macro_same_word and buffer_hazards_macro_mask, each drop one
-  assumption and fail: a release of an owned address is refused as a release
-  error, and the address is not returned to the free list. Both must be
-  confirmed for the macro before it is used. The proofs hold at the formal
-  build on the behavioural model and read its ownership view, which the
-  macro build does not have.
+  The write mask is taken as active high, as its pin name suggests, because
+  a dequeue sets one bit of a word and a check clears one. The buffer and
+  queue unit testbenches run on the macro models of dv/gate at the small and
+  large builds under this assumption and pass, with a word written at the
+  edge of its read undefined. The known_issue run buffer_hazards_macro_mask
+  drops the assumption and fails: a release of an owned address is refused
+  as a release error, and the address is not returned to the free list. The
+  polarity must be confirmed for the macro before it is used. The proofs
+  hold at the formal build on the behavioural model and read its ownership
+  view, which the macro build does not have.
 - Line-card manager: rz_lc_dequeue has no unit testbench and is tested
   through the top testbench and the system tests. The fastest-grant tests
   drive slot_start_i every second cycle, because the scheduler grants at most

@@ -322,9 +322,9 @@ through tb_rz_lc_buffer_macros.f and tb_rz_lc_queue_macros.f, which add
 lc_macros.f. The ownership view of rz_lc_buffer reads the array of the
 behavioural model, so the buffer checker leaves out a_owned and
 a_free_not_owned in the macro build. The register file runs pass
-+FAKEREGFILE_WMASK=active_high and +FAKEREGFILE_SAME_WORD=masked_bits, the
-two assumptions of rz_lc_buffer. Two runs marked known_issue drop one
-assumption each (section 8).
++FAKEREGFILE_WMASK=active_high, the one assumption of rz_lc_buffer, and
+leave a word written at the edge of its read unknown. One run marked
+known_issue drops the assumption (section 8).
 
 The runs of lc_tests.txt are listed in the following table.
 
@@ -332,7 +332,6 @@ The runs of lc_tests.txt are listed in the following table.
 |---|---|---|---|
 | buffer_hazards_macro | small, large | close_calls | Pass |
 | buffer_words_macro | small, large | every_word | Pass |
-| buffer_hazards_macro_same_word | small | close_calls | Known issue, without FAKEREGFILE_SAME_WORD |
 | buffer_hazards_macro_mask | small | close_calls | Known issue, without FAKEREGFILE_WMASK |
 | queue_hazards_macro | small, large | base | Pass |
 | queue_random_many_macro | small | granite_ridge | Pass |
@@ -349,19 +348,12 @@ The runs of lc_tests.txt are listed in the following table.
   value stays in the sorter for the whole run. A reset of two cycles passes the
   check (GATE_RESETS=2). Either the flags get a reset, or section 12 of the
   Interface Specification states a minimum reset length.
-- rz_lc_buffer relies on two properties of fakeregfile_128x64 that the
-  macro's views do not state, and it fails on the model without them. The
-  first is an active-high wmask_in. Without FAKEREGFILE_WMASK the testbench
-  of buffer_hazards_macro_mask finds at cycle 69 that the release of address
-  6, which was dequeued, is reported as an error, because the set of bit 6
-  may have left the bit unwritten. The reset check of `make gate-lc` fails
-  for the same reason. The second is that a read of a word written at the
-  same edge loses only the written bits. The release check reads the word of
-  its address in the cycle in which a set writes another bit of that word,
-  and uses the bit it reads. Without FAKEREGFILE_SAME_WORD the testbench of
-  buffer_hazards_macro_same_word finds at cycle 162 that the release of
-  address 5, which was dequeued, is reported as an error, because the set of
-  address 9 wrote word 0 at the edge of the check read. In both runs the
-  register file checker (a_read_data) stops the run first, at cycle 43. The
-  mask polarity must be confirmed for the macro, and the release check must
-  not use a word read at the edge of a write to it.
+- rz_lc_buffer relies on one property of fakeregfile_128x64 that the
+  macro's views do not state, an active-high wmask_in, and it fails on the
+  model without it. Without FAKEREGFILE_WMASK the testbench of
+  buffer_hazards_macro_mask finds that the release of an address that was
+  dequeued is reported as an error, because the set of its bit may have left
+  the bit unwritten. The reset check of `make gate-lc` fails for the same
+  reason. The mask polarity must be confirmed for the macro. A read of a
+  word written at the same edge is no longer used by the release check, so
+  FAKEREGFILE_SAME_WORD=masked_bits is not passed by any run.
