@@ -790,5 +790,5 @@ The following points of the manager are not verified.
   confirmed by a run.
 * The manager's mutant rows are 31 to 36, 38 and 40 to 62. Rows 37 and 39
   left the table when the ownership flip-flops that they named were replaced
-  by the register file, and rows 61 and 62 were drawn from rz_lc_buffer and
-  rz_lc_regfile in their place. Every row runs in CI.
+  by the register file, and rows 61 and 62 were drawn in their place, both
+  from rz_lc_buffer. Every row runs in CI.

@@ -34,8 +34,8 @@ rewrites a row.
 After the draw, a row's test was changed to the cheapest test that catches
 it, mostly a unit testbench at N = 4 or the manager's formal build. Rows 37
 and 39 left the table with the ownership flip-flops that they changed, and
-rows 61 and 62 were drawn from rz_lc_buffer and rz_lc_regfile in their
-place.
+rows 61 and 62 were drawn in their place, both from the ownership logic of
+rz_lc_buffer.
 
 ## 3 Running
 
