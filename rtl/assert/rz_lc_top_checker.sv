@@ -161,6 +161,15 @@ module rz_lc_top_checker
   // Address conservation and one state per address
   // ---------------------------------------------------------------------------
   logic [SUM_W-1:0] cells_total;
+  logic [CELLS-1:0] cells_owned;
+
+  // The macro build has no ownership view, so its sum counts the held cells
+  // of the address shadow instead
+`ifdef RZ_LC_ASAP7_MACROS
+  assign cells_owned = held;
+`else
+  assign cells_owned = owned_i;
+`endif
 
   always_comb begin
     cells_total = SUM_W'(free_count_i);
@@ -168,7 +177,7 @@ module rz_lc_top_checker
       cells_total = cells_total + SUM_W'(length_i[q]);
     end
     for (int a = 0; a < CELLS; a++) begin
-      cells_total = cells_total + SUM_W'(owned_i[a]);
+      cells_total = cells_total + SUM_W'(cells_owned[a]);
     end
   end
 
@@ -187,8 +196,10 @@ module rz_lc_top_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       join_valid_i |-> state_q[join_addr_i] == CELL_HELD);
 
+`ifndef RZ_LC_ASAP7_MACROS
   a_owned_is_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owned_i == held);
+`endif
 
   a_length_is_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni) length_mismatch == '0);
@@ -319,9 +330,15 @@ module rz_lc_top_checker
   a_set_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |-> enq_phase_i);
 
+`ifdef RZ_LC_ASAP7_MACROS
+  a_check_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_pop_i |-> owned_head_i == held[join_addr_i]);
+`else
   a_check_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_pop_i |-> owned_head_i == owned_i[join_addr_i]);
+`endif
 
   // ---------------------------------------------------------------------------
   // Priority-group and pool counts
@@ -609,7 +626,11 @@ bind rz_lc_top rz_lc_top_checker #(
     .owned_head_i       (u_buffer.owned_head),
     .set_valid_i        (u_buffer.set_valid_q),
     .free_count_i       (alloc_bus.free_count),
+`ifdef RZ_LC_ASAP7_MACROS
+    .owned_i            ('0),
+`else
     .owned_i            (u_buffer.owned),
+`endif
     .length_i           (u_queue.length_q),
     .nonempty_i         (u_queue.nonempty_q),
     .head_i             (u_queue.head_q),
