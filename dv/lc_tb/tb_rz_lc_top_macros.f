@@ -1,0 +1,2 @@
+-f dv/gate/lc_macros.f
+-f dv/lc_tb/files.f
