@@ -545,17 +545,15 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
        ENABLE toggle, a new slot length, a new tready rate or a class rewrite
    * - random_traffic_macro
      - Small, cobalt_heron
-     - random_traffic on the RAM macro models, which tests flushes and
-       releases against the register file. Known issue, as its build stops
-       at the bind of rz_lc_top_checker
+     - random_traffic on the RAM macro models, with flushes and releases
+       against the register file
    * - back_to_back_one_queue_macro
      - Small, amber_fox
      - back_to_back_one_queue on the RAM macro models, where neighbouring
-       addresses are dequeued and released within a few cycles. Known issue,
-       as above
+       addresses are dequeued and released within a few cycles
    * - reset_mid_traffic_macro
      - Small, amber_fox
-     - reset_mid_traffic on the RAM macro models. Known issue, as above
+     - reset_mid_traffic on the RAM macro models
    * - queue_hazards
      - Small, base
      - Unit rz_lc_queue, directed cases: enqueue in the first cycle, append
@@ -794,9 +792,9 @@ The following points of the manager are not verified.
 * The proofs use free values for the configuration, the flush command, the
   grant push and the admission tests where the Formal Proofs notes say so,
   and they read the ownership view of rz_lc_buffer, which exists only
-  without the ASAP7 macros. The top testbench cannot yet be built on the
-  macro build, because rz_lc_top_checker connects that view, so its three
-  macro lines in lc_tests.txt are known issues.
+  without the ASAP7 macros. In the macro build the checkers leave that view
+  out, and rz_lc_top_checker compares the release check and the address
+  count with its own shadow of the held cells.
 * The large build is simulated only by the long runs of make test-long.
 * The dequeue rate on a random mix is measured and not checked.
 * The system testbench's occupancy model may flag a late count obligation
