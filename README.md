@@ -370,8 +370,11 @@ simulation figure comes from the small build, unless the row names another.
 make synth-lc-units synthesizes each unit of the manager's large build on its
 own, with its RAM macros, from the manager's configuration and SDC. The
 following table gives the unit results at the slow corner after synthesis,
-in picoseconds of setup slack against the 2,350 ps clock. rz_lc_report comes
-from this RTL, and the other units from RTL that is unchanged since.
+in picoseconds of setup slack against the 2,350 ps clock. rz_lc_buffer
+comes from the RTL before its ownership writes moved to their present cycles
+(section 6.1 of the manager specification is unchanged by that move), and
+the other units from this RTL. The large build of the present rz_lc_buffer
+has not been synthesized.
 
 | Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
 |---|---|---|---|---|---|
@@ -395,8 +398,8 @@ whose 64-to-1 count multiplexer now sits ahead of it. The release check's
 8,192-to-1 multiplexer is gone with the register file. Eight outputs that
 are constant (m_rep_tdata_o bits 28 to 23 and 31, and pready_o) are not
 timed. These figures were taken by running the steps of make synth-lc-top by
-hand on the unit netlists of make synth-lc-units. make synth-lc-top has not
-been run whole.
+hand on the unit netlists of make synth-lc-units, with the earlier
+rz_lc_buffer. make synth-lc-top has not been run whole.
 
 ### Layout of the layout build
 
