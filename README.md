@@ -372,7 +372,8 @@ own, with its RAM macros, from the manager's configuration and SDC. The
 following table gives the unit results at the slow corner after synthesis,
 in picoseconds of setup slack against the 2,350 ps clock. rz_lc_buffer
 comes from the RTL before its ownership writes moved to their present cycles
-(section 6.1 of the manager specification is unchanged by that move), and
+(the release timing of section 6.1 of the *Line-Card VOQ Manager Interface
+Specification* is unchanged by that move), and
 the other units from this RTL. The large build of the present rz_lc_buffer
 has not been synthesized.
 
