@@ -370,17 +370,15 @@ simulation figure comes from the small build, unless the row names another.
 make synth-lc-units synthesizes each unit of the manager's large build on its
 own, with its RAM macros, from the manager's configuration and SDC. The
 following table gives the unit results at the slow corner after synthesis,
-in picoseconds of setup slack against the 2,350 ps clock. rz_lc_buffer
-comes from the RTL before its ownership writes moved to their present cycles
-(the release timing of section 6.1 of the *Line-Card VOQ Manager Interface
-Specification* is unchanged by that move), and
-the other units from this RTL. The large build of the present rz_lc_buffer
-has not been synthesized.
+in picoseconds of setup slack against the 2,350 ps clock. Every row comes
+from this RTL. The row of rz_lc_buffer was taken by its own step of make
+synth-lc-units (lc-unit-rz_lc_buffer in syn/Makefile) after the change of
+its ownership writes, and the other units are unchanged since their run.
 
 | Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
 |---|---|---|---|---|---|
 | rz_lc_admit | 74,027 | 4,301 | +921.9 | +502.0 | +321.9 |
-| rz_lc_buffer | 2,518 | 321 | +1580.6 | +1092.3 | +837.5 |
+| rz_lc_buffer | 3,047 | 400 | +1578.3 | +1097.0 | +799.5 |
 | rz_lc_queue | 289,400 | 32,145 | +1553.0 | +1128.3 | +325.0 |
 | rz_lc_dequeue | 7,575 | 918 | +1155.2 | +948.1 | +652.2 |
 | rz_lc_report | 31,032 | 1,629 | +818.9 | +674.2 | +280.2 |
@@ -399,8 +397,9 @@ whose 64-to-1 count multiplexer now sits ahead of it. The release check's
 8,192-to-1 multiplexer is gone with the register file. Eight outputs that
 are constant (m_rep_tdata_o bits 28 to 23 and 31, and pready_o) are not
 timed. These figures were taken by running the steps of make synth-lc-top by
-hand on the unit netlists of make synth-lc-units, with the earlier
-rz_lc_buffer. make synth-lc-top has not been run whole.
+hand on the unit netlists of make synth-lc-units, with the rz_lc_buffer
+from before the change of its ownership writes. make synth-lc-top has not
+been run whole.
 
 ### Layout of the layout build
 
