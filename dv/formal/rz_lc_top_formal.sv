@@ -579,8 +579,48 @@ module rz_lc_top_formal
       assert (u_dut.u_buffer.release_write_ptr ==
               u_dut.u_buffer.release_read_ptr + release_count[RELEASE_W-1:0]);
       h_set_phase : assert (!u_dut.u_buffer.set_valid_q || enq_phase);
+      h_set_write_phase : assert (!u_dut.u_buffer.set_write_q || !enq_phase);
+      h_clear_phase : assert (!u_dut.u_buffer.clear_valid_q || enq_phase);
       if (release_pop) begin
         h_check_owned : assert (u_dut.u_buffer.owned_head == owned[join_addr]);
+      end
+    end
+  end
+
+  // Ownership words seen by the checks
+  // A check that meets the clear of the check before it resolves its bit
+  // from resolved_word_q, which is not in the register file, so the whole
+  // word is tied to the ownership view in both the clear and the check cycle.
+  localparam int OWN_WORD_W = (CELLS >= 128) ? 64 : CELLS / 2;
+  localparam int OWN_BIT_W = $clog2(OWN_WORD_W);
+
+  logic [OWN_WORD_W-1:0] resolved_word;
+  logic [OWN_WORD_W-1:0] check_word;
+  logic [OWN_WORD_W-1:0] clear_owned_word;
+  logic [OWN_WORD_W-1:0] check_owned_word;
+  logic [OWN_WORD_W-1:0] clear_set_bit;
+  logic [    ADDR_W-1:0] set_addr;
+  logic [    ADDR_W-1:0] clear_addr;
+  logic                  set_pending;
+
+  assign set_addr         = u_dut.u_buffer.set_addr_q;
+  assign clear_addr       = u_dut.u_buffer.clear_addr_q;
+  assign set_pending      = u_dut.u_buffer.set_valid_q || u_dut.u_buffer.set_write_q;
+  assign resolved_word    = u_dut.u_buffer.resolved_word_q;
+  assign check_word       = u_dut.u_buffer.check_base | u_dut.u_buffer.forward_bit;
+  assign clear_owned_word = owned[clear_addr[ADDR_W-1:OWN_BIT_W]*OWN_WORD_W+:OWN_WORD_W];
+  assign check_owned_word = owned[join_addr[ADDR_W-1:OWN_BIT_W]*OWN_WORD_W+:OWN_WORD_W];
+  assign clear_set_bit =
+      (set_pending && (set_addr[ADDR_W-1:OWN_BIT_W] == clear_addr[ADDR_W-1:OWN_BIT_W]))
+    ? (OWN_WORD_W'(1) << set_addr[OWN_BIT_W-1:0]) : '0;
+
+  always_comb begin
+    if (active) begin
+      if (u_dut.u_buffer.clear_valid_q) begin
+        h_clear_word : assert ((resolved_word | clear_set_bit) == clear_owned_word);
+      end
+      if (release_pop) begin
+        h_check_word : assert (check_word == check_owned_word);
       end
     end
   end
