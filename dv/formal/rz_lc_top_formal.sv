@@ -603,13 +603,16 @@ module rz_lc_top_formal
   logic [    ADDR_W-1:0] clear_addr;
   logic                  set_pending;
 
-  assign set_addr         = u_dut.u_buffer.set_addr_q;
-  assign clear_addr       = u_dut.u_buffer.clear_addr_q;
-  assign set_pending      = u_dut.u_buffer.set_valid_q || u_dut.u_buffer.set_write_q;
-  assign resolved_word    = u_dut.u_buffer.resolved_word_q;
-  assign check_word       = u_dut.u_buffer.check_base | u_dut.u_buffer.forward_bit;
+  assign set_addr = u_dut.u_buffer.set_addr_q;
+  assign clear_addr = u_dut.u_buffer.clear_addr_q;
+  assign set_pending = u_dut.u_buffer.set_valid_q || u_dut.u_buffer.set_write_q;
+  assign resolved_word = u_dut.u_buffer.resolved_word_q;
+  assign check_word = u_dut.u_buffer.check_base | u_dut.u_buffer.forward_bit;
+
+  // Ownership view of the cleared and the checked word
   assign clear_owned_word = owned[clear_addr[ADDR_W-1:OWN_BIT_W]*OWN_WORD_W+:OWN_WORD_W];
   assign check_owned_word = owned[join_addr[ADDR_W-1:OWN_BIT_W]*OWN_WORD_W+:OWN_WORD_W];
+
   assign clear_set_bit =
       (set_pending && (set_addr[ADDR_W-1:OWN_BIT_W] == clear_addr[ADDR_W-1:OWN_BIT_W]))
     ? (OWN_WORD_W'(1) << set_addr[OWN_BIT_W-1:0]) : '0;
