@@ -190,7 +190,7 @@ table.
 |---|---|
 | Queue table and link RAM | The head of a nonempty queue names its cell of rank 0 with that cell's source, and its tail the cell of the last rank. A head being installed comes from a link read that names the cell of rank 0. Every queued cell but the last links to the cell of the next rank and carries its source. Ranks of one queue are distinct and below its length |
 | Free list | Every free address appears exactly once among the unused addresses above the bump counter, the prefetch registers, the free-list RAM entries between its pointers, and the RAM read and write in flight. FREE equals the free cells of the model, and the queue lengths add up to its queued cells |
-| Ownership | The ownership view of rz_lc_buffer equals the held cells. A release check reads the bit of its address as it stands at the start of the check cycle, through the word read in the cycle before and the forwarded set. Sets are written in enqueue-phase cycles |
+| Ownership | The ownership view of rz_lc_buffer equals the held cells. A release check reads the bit of its address as it stands at the start of the check cycle, through the word read in the cycle before, or the word resolved by the check before it when that read met a clear of the same word, and the forwarded set. A set is pending in an enqueue-phase cycle and written in a dequeue-phase cycle, and a clear is written in an enqueue-phase cycle. The word resolved by a passed check, with the pending set of that word added, equals the ownership view of the word while its clear is pending (h_clear_word), and the word that a check resolves from, with the set written in its cycle added, equals the view of the word it checks (h_check_word) |
 | Release FIFO | The count is at most RELEASE_FIFO_DEPTH and the write pointer leads the read pointer by the count |
 | Admission pipeline | A request carries its group and the counts of that group at the decision. A commit carries a valid region, and an admitted cell fits that region under the limits of the decision cycle |
 | Pipeline stages | Every stage works in its own phase, a remaining flush count never exceeds its queue length, and a departure takes a nonempty queue. A queue is nonempty exactly when its length is above 0, and the count of an output is the sum of its class lengths |
@@ -206,9 +206,12 @@ choices of the harness. The invariants of the design among the helpers are
 also there: a_head_oldest, a_tail_newest, a_install_nonempty,
 a_free_is_cells, a_request_group, a_request_counts, a_commit_group,
 a_commit_min, a_commit_shared, a_commit_headroom, a_release_fifo, a_set_phase
-and a_check_owned. The ranks, the link entries and the free-list occurrences
-are bookkeeping of the harness and have no simulation assertion. The grant
-FIFO, shadow and report pipeline helpers have none either.
+and a_check_owned. The phase of the set write is also asserted by
+a_set_write_phase in rz_lc_buffer_checker. The ranks, the link entries and
+the free-list occurrences are bookkeeping of the harness and have no
+simulation assertion. The grant FIFO, shadow and report pipeline helpers have
+none either, and neither have h_clear_phase, h_clear_word and
+h_check_word.
 
 ### 7.2 Running
 
@@ -230,6 +233,7 @@ found it.
 | Fault | Run | Result |
 |---|---|---|
 | Release check without the forwarded set | lc_top.cells | UNKNOWN, h_check_owned broken |
+| Release check that uses the word read in the cycle of the clear of that word instead of the resolved word | lc_top.cells, lc_top.counts | UNKNOWN, a_join_held, h_check_owned and h_check_word broken |
 | Head install after the last cell of a queue left | lc_top.cells | UNKNOWN, h_install_nonempty and h_install_cell broken |
 | rz_lc_report launches an arrival report only for an excess of 2 or more, so a single unreported cell is withheld | lc_top.report | FAIL, a_report_bound in step 17 |
 | The same fault | lc_top.report_turnover | FAIL, a_report_bound in step 17 of the base case |
@@ -308,21 +312,22 @@ lc_top.pause use the design uncut.
 
 The results of `make -C dv/formal BUILD=<absolute build folder> JOBS=2 lc`
 on a shared eight-core machine are listed in the following table, with the
-time limit and the wall time of each run. The target took 348 s of wall time
-and 621 s of processor time, of which lc_top.report_turnover used 294 s. The
-bounded run of 42 cycles that it replaced took 24 s, so the manager's runs
-cost about 300 processor seconds more than before. Started alone on the same
-machine under other load, lc_top.report_turnover took 399 s. Its limit is
-1,800 s, so that the guard stays far above the run on a slower machine.
+time limit and the wall time of each run. The target took 579 s of wall time
+and 1,008 s of processor time, of which lc_top.report_turnover used 541 s.
+When the report bound became a proof, the bounded run of 42 cycles that it
+replaced took 24 s, and lc_top.report_turnover took 294 s of processor time.
+In another run of the same target under other load, lc_top.report_turnover
+took 696 s. Its limit is 1,800 s, so that the guard stays far above the run
+on a slower machine.
 
 | Run | Status | Limit (s) | Seconds |
 |---|---|---|---|
-| lc_top.report_turnover | PASS, proof | 1800 | 327 |
-| lc_top.cells | PASS, proof | 480 | 121 |
-| lc_top.counts | PASS, proof | 480 | 92 |
-| lc_top.turnover | PASS, cover reached in step 41 | 480 | 124 |
-| lc_top.report | PASS, bounded at 20 cycles | 480 | 19 |
-| lc_top.pause | PASS, proof | 480 | 2 |
+| lc_top.report_turnover | PASS, proof | 1800 | 578 |
+| lc_top.cells | PASS, proof | 480 | 163 |
+| lc_top.counts | PASS, proof | 480 | 164 |
+| lc_top.turnover | PASS, cover reached in step 41 | 480 | 153 |
+| lc_top.report | PASS, bounded at 20 cycles | 480 | 25 |
+| lc_top.pause | PASS, proof | 480 | 3 |
 
 ### 7.6 Known issues and limits
 
