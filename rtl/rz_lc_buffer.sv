@@ -167,8 +167,7 @@ module rz_lc_buffer
   // from a dequeue in the check cycle itself is not seen, so a release that
   // preceded its dequeue is an error and the set still takes effect.
   assign head_bit = WORD_W'(1) << release_head[BIT_W-1:0];
-  assign check_base = check_collide_q ? resolved_word_q
-                                      : (check_word_valid_q ? check_word : '0);
+  assign check_base = check_collide_q ? resolved_word_q : (check_word_valid_q ? check_word : '0);
   assign check_forward = set_write_q && (set_addr_q == release_head);
   assign owned_head = check_forward || check_base[release_head[BIT_W-1:0]];
   assign join_cell = release_pop && owned_head;

@@ -222,17 +222,25 @@ module rz_lc_buffer_checker
   logic [WORD_ADDR_W-1:0] read_word_q;
   logic                   joins_q;
   logic [     ADDR_W-1:0] joined_addr_q;
+  logic                   set_valid_q;
+  logic [     ADDR_W-1:0] set_addr_q;
+  logic                   own_write_q;
+  logic [WORD_ADDR_W-1:0] own_write_word_q;
 
-  assign set_bit      = WORD_W'(1) << set_addr_i[BIT_W-1:0];
-  assign clear_bit    = WORD_W'(1) << joined_addr_q[BIT_W-1:0];
+  assign set_bit = WORD_W'(1) << set_addr_i[BIT_W-1:0];
+  assign clear_bit = WORD_W'(1) << joined_addr_q[BIT_W-1:0];
   assign pending_word = (set_valid_i || set_write_i) ? (WORDS'(1) << set_addr_i[ADDR_W-1:BIT_W])
                                                      : '0;
 
   always_ff @(posedge clk_i) begin
-    depart_addr_q <= depart_addr_i;
-    read_q        <= check_read_i;
-    read_word_q   <= check_read_word_i;
-    joined_addr_q <= checked_addr;
+    depart_addr_q    <= depart_addr_i;
+    read_q           <= check_read_i;
+    read_word_q      <= check_read_word_i;
+    joined_addr_q    <= checked_addr;
+    set_valid_q      <= set_valid_i;
+    set_addr_q       <= set_addr_i;
+    own_write_q      <= own_write_i;
+    own_write_word_q <= own_write_word_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -275,7 +283,7 @@ module rz_lc_buffer_checker
 
   a_set_write_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set_write_i |-> $past(set_valid_i) && (set_addr_i == $past(set_addr_i)));
+      set_write_i |-> set_valid_q && (set_addr_i == set_addr_q));
 
   a_set_write_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) set_write_i |-> !enq_phase_i);
@@ -302,8 +310,8 @@ module rz_lc_buffer_checker
 
   a_collide_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check && check_collide_i |-> $past(own_write_i)
-                                && ($past(own_write_word_i) == checked_addr[ADDR_W-1:BIT_W]));
+      check && check_collide_i |-> own_write_q
+                                && (own_write_word_q == checked_addr[ADDR_W-1:BIT_W]));
 
   a_write_one_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(set_write_i && clear_valid_i));
