@@ -363,7 +363,7 @@ simulation figure comes from the small build, unless the row names another.
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
 | Coverage of the manager's RTL, lines and branches (target 90 % each) and its 26 cover points | make coverage (coverage-lc) | Lines 96.8 % (210 of 217 Verilator points), branches 96.0 % (265 of 276), 26 of 26 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
-| Gate-level run of the layout build's synthesized netlist (27,959 cells with three macros), with the macro models under the register file assumptions given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
+| Gate-level run of the layout build's synthesized netlist (28,556 cells with three macros), with the macro models under the register file's mask assumption given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
 
 ### Timing of the large build
 

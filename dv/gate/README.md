@@ -193,14 +193,13 @@ block, so it runs unchanged. It passes when it prints TEST PASSED and
 rtl/assert are not bound.
 
 The results of the layout build in the following table were measured with
-`make gate-lc JOBS=2` on the netlist synthesized by `make pnr-lc` from the
-RTL in which a head report after an arrival sees the shadow with the arrival
-applied (27,959 cells with two fakeram7_2048x39 and one
-fakeregfile_128x64). On a machine shared with a layout and a synthesis run,
-the whole target took 8 minutes, of which the Verilator build of the netlist
-took 7 minutes 44 s with two jobs. Its largest process peaked at 2.3 GB. The
-netlist gave the same trace as the RTL in the test list. The other tests of
-the table were run by hand with the same build and trace check.
+`make gate-lc` on the netlist synthesized by `make pnr-lc` from the RTL in
+which rz_lc_buffer writes its ownership sets in D cycles and its clears in E
+cycles (28,556 cells and 2,787 flip-flops, with two fakeram7_2048x39 and one
+fakeregfile_128x64). The models ran with +FAKEREGFILE_WMASK=active_high
+only, so a word written at the edge of its read was unknown. On a machine
+shared with other builds the whole target took 14 minutes 24 s, and its
+largest process peaked at 2.3 GB.
 
 | Run | Result |
 |---|---|
@@ -209,8 +208,12 @@ the table were run by hand with the same build and trace check.
 | Reset of 8 cycles, idle data at 0 | Pass, as above |
 | Reset of 8 cycles, idle data at X | Pass, as above |
 | same_queue_append_dequeue, amber_fox | Pass, 0 mismatches over 138 events (17 cells enqueued, granted, dequeued and released) |
-| enq_basic, regs_access, reset_mid_traffic, report_bound, amber_fox | Pass, with no mismatch in the trace check |
-| random_traffic, amber_fox, cobalt_heron and quiet_river | Pass, with no mismatch in the trace check |
+
+On the netlist of the RTL before that change (27,959 cells), under the
+earlier macro models, enq_basic, regs_access, reset_mid_traffic and
+report_bound with seed amber_fox, and random_traffic with seeds amber_fox,
+cobalt_heron and quiet_river, were also run by hand with the same build and
+trace check, with no mismatch. They were not run on the present netlist.
 
 The results of the small build in the following table were measured with
 `make gate-lc JOBS=2` while the small build was its only build, on the
@@ -234,17 +237,17 @@ by hand on the same build.
 | fill_and_grant_consecutive, enq_basic, report_bound, release_errors, flush_race, reset_mid_traffic, amber_fox | Pass, with no mismatch in the trace check |
 | random_traffic, amber_fox and cobalt_heron | Pass, with no mismatch in the trace check |
 
-The testbench and reference model changed after the build, and the hand
-runs used the built testbench with the newer trace check. The routed netlist
-of neither build has been simulated.
+For the small build, the testbench and reference model changed after the
+build, and the hand runs used the built testbench with the newer trace
+check. The routed netlist of neither build has been simulated.
 
-The results of both tables were taken with earlier macro models, which took
-the write mask of the register file as active high. The current models leave
-the mask polarity unknown unless a plusarg assumes it (section 7.2). With the
+The small-build table was taken with earlier macro models, which took the
+write mask of the register file as active high. The current models leave the
+mask polarity unknown unless a plusarg assumes it (section 7.2). With the
 current models the reset check was run again in Icarus, on a small-build and
-on a layout-build netlist of `make pnr-lc` that hold the register file. Both
-gave the results in the following table. The Verilator top-level test was not
-run again.
+on a layout-build netlist of `make pnr-lc` from the RTL before the change of
+the ownership writes. Both gave the results in the following table. The
+Verilator top-level test was not run again on the small build.
 
 | Plusargs of the reset runs | Reset of 1 cycle | Reset of 8 cycles |
 |---|---|---|
