@@ -34,7 +34,8 @@ List                   Contents                                                 
 =====================  ========================================================  =============
 unit_tests.txt         Unit testbenches at N = 16 and N = 4, system tests        make test
 top_tests.txt          Top-level tests at N = 16 and N = 64                      make test
-lc_tests.txt           Line-card manager tests, small and formal builds          make test
+lc_tests.txt           Line-card manager tests, small and formal builds, and     make test
+                       runs at the large and layout builds
 long_tests.txt         Unit testbenches and two top tests at N = 64, and nine    make test-long
                        top tests of the manager's large build
 =====================  ========================================================  =============
@@ -364,9 +365,13 @@ their assertions on, bound to every unit that it instantiates. Its tests are
 listed in lc_tests.txt and run under make test on the small build (16
 outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2, 2, 2 and
 8). One top test, same_queue_append_dequeue, also runs on the layout build
-(4, 4, 2 and 1024), whose netlist make gate-lc simulates. Every test runs on
-a fixed seed with a readable name. Section numbers in this section refer to
-the Ritzville-OCS Line-Card VOQ Manager Interface Specification.
+(4, 4, 2 and 1024), whose netlist make gate-lc simulates. The buffer and
+queue unit testbenches also run on the RAM macro models of the Gate-Level
+Simulation notes (section 7 there) at the small build and at the large build
+(64, 8, 8 and 8192), and three top tests run on them at the small build.
+Every test runs on a fixed seed with a readable name. Section numbers in this
+section refer to the Ritzville-OCS Line-Card VOQ Manager Interface
+Specification.
 
 The unit testbenches drive rz_lc_queue, rz_lc_report, rz_lc_admit,
 rz_lc_buffer and rz_lc_regs through their interfaces and compare each with a
@@ -418,7 +423,12 @@ every error counter of both blocks at the end.
 ---------
 
 The manager's tests are listed in the following table. A row names every
-seed that lc_tests.txt or unit_tests.txt runs for the test.
+seed that lc_tests.txt or unit_tests.txt runs for the test. A test whose name
+ends in _macro runs on the RAM macro models in place of the behavioural RAM
+and register file. These models leave a word written at the edge of its read
+undefined. Every such test that holds the register file takes its write mask
+as active high (+FAKEREGFILE_WMASK=active_high), except
+buffer_hazards_macro_mask.
 
 .. list-table::
    :header-rows: 1
@@ -564,6 +574,15 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
      - Small, harbor_light and granite_ridge
      - Unit rz_lc_queue, random enqueues and dequeues on 3 queues and on
        every queue against the unit's model
+   * - queue_hazards_macro
+     - Small and large, base
+     - queue_hazards on the RAM macro models
+   * - queue_random_many_macro
+     - Small, granite_ridge
+     - queue_random_many on the RAM macro models
+   * - queue_random_few_macro
+     - Large, harbor_light
+     - queue_random_few on the RAM macro models
    * - report_random
      - Small, amber
      - Unit rz_lc_report against a scheduler model, 30 % enqueues, 3 %
@@ -615,6 +634,19 @@ seed that lc_tests.txt or unit_tests.txt runs for the test.
      - Small and formal, every_word
      - Unit rz_lc_buffer: every address set, checked and freed twice, so that
        every word of the register file is used
+   * - buffer_hazards_macro
+     - Small and large, close_calls
+     - buffer_hazards on the RAM macro models, where a check read that meets
+       the clear of its word returns an undefined word
+   * - buffer_words_macro
+     - Small and large, every_word
+     - buffer_words on the RAM macro models, so that every ownership word
+       is written and read in the register file macro
+   * - buffer_hazards_macro_mask
+     - Small, close_calls
+     - buffer_hazards on the RAM macro models with the mask polarity left
+       unknown. Known issue, as a release of an owned address is refused
+       as a release error
    * - regs_all
      - Small and formal, first_light
      - Unit rz_lc_regs: reset values, unmapped addresses, every register
@@ -795,7 +827,12 @@ The following points of the manager are not verified.
   without the ASAP7 macros. In the macro build the checkers leave that view
   out, and rz_lc_top_checker compares the release check and the address
   count with its own shadow of the held cells.
-* The large build is simulated only by the long runs of make test-long.
+* The large build is simulated whole only by the long runs of make
+  test-long. make test runs only the buffer and queue unit testbenches at
+  it, on the RAM macro models.
+* The register file macro's views do not state the polarity of its write
+  mask, and the manager takes it as active high. buffer_hazards_macro_mask
+  runs without that assumption and fails, and is listed as a known issue.
 * The dequeue rate on a random mix is measured and not checked.
 * The system testbench's occupancy model may flag a late count obligation
   one cycle after its deadline. This was found by reading it and is not
