@@ -699,11 +699,14 @@ Severity is rated as in section 2.
        and lost the address from the free list.
      - High, an address could leak with the macro
      - Sets are written in D cycles, two cycles after their dequeue, and
-       clears in E cycles, one cycle after their check, so a check read
-       never meets a set. A read that meets the clear of its own word is not
-       used, and the check takes the word that the check before it resolved,
-       with that clear and the set written since applied.
+       clears in E cycles, one cycle after a passed check, so a check read
+       never meets a set. A failed check writes no clear. A read that meets
+       the clear of its own word is not used, and the check takes the word
+       that the check before it resolved, with that check's clear and the
+       set written in its cycle applied.
      - Unit tests buffer_hazards_macro and buffer_words_macro at the small
        and large builds on the macro models, which leave a word written at
-       the edge of its read undefined; cover points c_read_meets_clear and
-       c_word_forward; proofs lc_top.cells and lc_top.counts
+       the edge of its read undefined; lc top tests random_traffic_macro,
+       back_to_back_one_queue_macro and reset_mid_traffic_macro on the same
+       models; cover points c_read_meets_clear and c_word_forward; proofs
+       lc_top.cells and lc_top.counts
