@@ -317,14 +317,17 @@ value stops the simulation with an error.
 | FAKEREGFILE_WMASK | unknown, active_high, active_low | unknown | Polarity of wmask_in |
 | FAKEREGFILE_SAME_WORD | word, masked_bits | word | On a read of the word written at the same edge, masked_bits leaves only the bits that the write may change unknown |
 
-### 7.3 Unit Testbenches
+### 7.3 Testbenches on the Macro Models
 
 The buffer and queue unit testbenches of dv/lc_unit hold rz_lc_regfile and
 rz_lc_ram. Beside their behavioural runs, they run on the macro models
 through tb_rz_lc_buffer_macros.f and tb_rz_lc_queue_macros.f, which add
-lc_macros.f. The ownership view of rz_lc_buffer reads the array of the
-behavioural model, so the buffer checker leaves out a_owned and
-a_free_not_owned in the macro build. The register file runs pass
+lc_macros.f. The top testbench of dv/lc_tb runs on them through
+tb_rz_lc_top_macros.f. The ownership view of rz_lc_buffer reads the array of
+the behavioural model, so the buffer checker leaves out a_owned and
+a_free_not_owned in the macro build. rz_lc_top_checker compares the release
+check and the address count with the held cells of its own address shadow
+there, in place of that view. The register file runs pass
 +FAKEREGFILE_WMASK=active_high, the one assumption of rz_lc_buffer, and
 leave a word written at the edge of its read unknown. One run marked
 known_issue drops the assumption (section 8).
@@ -339,6 +342,9 @@ The runs of lc_tests.txt are listed in the following table.
 | queue_hazards_macro | small, large | base | Pass |
 | queue_random_many_macro | small | granite_ridge | Pass |
 | queue_random_few_macro | large | harbor_light | Pass |
+| random_traffic_macro | small | cobalt_heron | Pass |
+| back_to_back_one_queue_macro | small | amber_fox | Pass |
+| reset_mid_traffic_macro | small | amber_fox | Pass |
 
 ## 8 Known Issues
 
