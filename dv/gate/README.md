@@ -221,11 +221,11 @@ small-build netlist synthesized by `make pnr-lc` from the RTL in which the
 ownership bits moved into the register file (110,621 cells with two
 fakeram7_2048x39 and one fakeregfile_128x64). On a machine shared with other
 builds the Verilator build of the netlist took 52 minutes at a peak of
-4.0 GB. GATE_LC_TEST was deq_basic in that run. The test list marks deq_basic as a
-known issue (head reports held back past HEAD_BOUND), and the netlist failed
-the trace check in the same way, with one head report sent 72 cycles after
-it was owed against the bound of 48. The other tests of the table were run
-by hand on the same build.
+4.0 GB. GATE_LC_TEST was deq_basic in that run. The test list then marked
+deq_basic as a known issue (head reports held back past HEAD_BOUND), and the
+netlist failed the trace check in the same way, with one head report sent 72
+cycles after it was owed against the bound of 48. The other tests of the
+table were run by hand on the same build.
 
 | Run | Result |
 |---|---|
