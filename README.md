@@ -38,7 +38,7 @@ build meets 425 MHz unit by unit and over unit timing models after synthesis
 netlists), its layout build meets both
 corners with every net routed (make pnr-lc), and that netlist passes make
 gate-lc. No known issue corrupts data or hangs it, provided that the register
-file macro keeps the two properties given in the known issues.
+file macro's write mask is active high, as given in the known issues.
 
 ## Block diagram
 
@@ -361,7 +361,7 @@ simulation figure comes from the small build, unless the row names another.
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
 | Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound of section 7.5 is proved by k-induction (lc_top.report_turnover, 18 cycles) |
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
-| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 26 cover points | make coverage (coverage-lc) | Lines 96.8 % (210 of 217 Verilator points), branches 96.0 % (265 of 276), 26 of 26 cover points hit, with no exclusion |
+| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 27 cover points | make coverage (coverage-lc) | Lines 96.9 % (216 of 223 Verilator points), branches 96.3 % (285 of 296), 27 of 27 cover points hit, with no exclusion. Measured before the three top tests on the RAM macro models were added |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
 | Gate-level run of the layout build's synthesized netlist (28,556 cells with three macros), with the macro models under the register file's mask assumption given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
 
@@ -500,15 +500,19 @@ on the register file macro's write mask.
 - Line-card manager: the ownership register file relies on one property of
   the fakeregfile_128x64 macro that its Liberty and LEF files do not state.
   The write mask is taken as active high, as its pin name suggests, because
-  a dequeue sets one bit of a word and a check clears one. The buffer and
-  queue unit testbenches run on the macro models of dv/gate at the small and
-  large builds under this assumption and pass, with a word written at the
-  edge of its read undefined. The known_issue run buffer_hazards_macro_mask
+  a dequeue sets one bit of a word and a passed check clears one. The buffer
+  and queue unit testbenches run on the macro models of dv/gate at the small
+  and large builds under this assumption and pass, with a word written at the
+  edge of its read undefined, and so do the top tests random_traffic_macro,
+  back_to_back_one_queue_macro and reset_mid_traffic_macro at the small
+  build. The known_issue run buffer_hazards_macro_mask
   drops the assumption and fails: a release of an owned address is refused
   as a release error, and the address is not returned to the free list. The
   polarity must be confirmed for the macro before it is used. The proofs
   hold at the formal build on the behavioural model and read its ownership
-  view, which the macro build does not have.
+  view, which the macro build does not have. In the macro build
+  rz_lc_top_checker checks the release check and the address count against
+  its own shadow of the held cells.
 - Line-card manager: rz_lc_dequeue has no unit testbench and is tested
   through the top testbench and the system tests. The fastest-grant tests
   drive slot_start_i every second cycle, because the scheduler grants at most
