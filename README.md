@@ -360,7 +360,7 @@ simulation figure comes from the small build, unless the row names another.
 | System test with one manager reset alone under traffic | make test (unit system_manager_reset) | 107 queued cells lost at the reset, their 106 counts left at the scheduler each returned as one unexpected grant, 1 release error, the other three cards unaffected, 6,146 cells delivered |
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
 | Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound of section 7.5 is proved by k-induction (lc_top.report_turnover, 18 cycles) |
-| Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40) with up to 7,739 cells queued, random traffic up to 8,180 cells queued with flushes and released addresses reused |
+| Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check, also on the present rz_lc_buffer. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40). In the run before the change of the buffer's ownership writes, up to 7,739 cells were queued in lossless_no_drop, and random traffic reached 8,180 cells queued with flushes and released addresses reused |
 | Coverage of the manager's RTL, lines and branches (target 90 % each) and its 27 cover points | make coverage (coverage-lc) | Lines 96.9 % (216 of 223 Verilator points), branches 96.3 % (285 of 296), 27 of 27 cover points hit, with no exclusion. Measured before the three top tests on the RAM macro models were added |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
 | Gate-level run of the layout build's synthesized netlist (28,556 cells with three macros), with the macro models under the register file's mask assumption given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
