@@ -157,18 +157,31 @@ per mutant row and per equivalence run only catch a hung simulator, far above
 the longest measured run. The testbench's cycle watchdog is the limit of a
 test.
 
-Under two job slots (taskset -c 0,1) a clean clone of commit 950028d with an
-empty HOME passed in 101 minutes (6,084 s), on a machine that other builds
-loaded heavily for the first hour. It used 11,046 processor seconds, 91 % of
-the two cores. The longest parts in processor time were the N = 64 top build
-(1,769 s, 1,619 s after a later change of its file split) and the proof runs
-(1,324 s). Next came four N = 64 target runs (351 s to 600 s),
-mutant-equivalence (478 s), the two Verilator lints of the N = 64 build
-(340 s and 387 s), the N = 16 top build (361 s) and the system build
-(335 s). The 55 mutant rows of that commit took 1,501 processor seconds in
-all, the longest 308 s. The eight-slot time of the current tree has not been
-measured. The earlier measurement of 41 minutes on eight slots ran the old
-mutant rows, each at N = 16 with its own full build.
+Under two job slots (taskset -c 0,1) a clean clone of commit f4e5e0d with an
+empty HOME passed every one of its 40 parts in 105 minutes (6,319 s). A
+layout and other builds ran on the other six cores of the machine for the
+whole run. The run used about 12,300 processor seconds, 97 % of the two
+cores, so its time follows the processor time of its parts. The ten longest
+parts in processor seconds are listed in the following table.
+
+| Part | Processor seconds | Wall seconds |
+|---|---|---|
+| N = 64 top testbench build | 2,214 | 1,953 |
+| Proof runs (formal-proofs), of which lc_top.report_turnover 856 | 2,150 | 2,626 |
+| mutant-equivalence | 518 | 407 |
+| Verilator lint of the N = 64 build with checkers | 480 | 511 |
+| Verilator lint of the N = 64 build | 410 | 447 |
+| N = 16 top testbench build | 394 | 390 |
+| N = 4 system testbench build | 393 | 373 |
+| target_greedy_latency at N = 64 | 356 | 356 |
+| target_iter_throughput at N = 64 | 325 | 325 |
+| target_greedy_throughput and target_async_rematch at N = 64 | 323 each | 323 each |
+
+Later commits change the ownership writes of rz_lc_buffer, add the formal
+helpers of that change and add three top tests of the manager on the RAM
+macro models, whose build took 229 processor seconds. No whole two-slot run
+of the final tree was made. The eight-slot time of the current tree has not
+been measured.
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -215,7 +228,7 @@ listed in the following table.
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +351.2 ps (rz_voq_state, from inputs). See the table below |
-| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit 950028d with an empty HOME: every one of 40 parts passed in 101 minutes (6,084 s). The machine was shared with other builds for the first hour (load average up to 27 on eight cores, falling to 2 to 4 for the rest). Later commits add the report unit's five mutant rows to CI, restore the system tests' traffic length and add the manager's system, head-bound and buffer tests, and were not measured in a whole run |
+| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit f4e5e0d with an empty HOME: every one of 40 parts passed in 105 minutes (6,319 s), with a layout running on the other six cores. Later commits add the manager's top tests on the RAM macro models (229 processor seconds of build) and were not measured in a whole two-slot run |
 
 ## Timing at N = 64
 
@@ -467,12 +480,11 @@ on the register file macro's write mask.
   unit (design review D15). They are timed only in the N = 4 layout, and no
   multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- CI on two cores was measured on commit 950028d (101 minutes). Later
-  commits add the report unit's five mutant rows, the longer system test
-  traffic and the manager's new proofs and tests, about 10 processor minutes
-  by their single runs, and no whole two-slot run of the final tree was
-  made. The margin under 120 minutes is therefore smaller than the measured
-  19 minutes suggests.
+- CI on two cores was measured on commit f4e5e0d (105 minutes, 15 minutes
+  under the limit of 120). Later commits add about 250 processor seconds, or
+  about 2 minutes on two cores, and no whole two-slot run of the final tree
+  was made. The run is processor-bound, so a slower machine shrinks the
+  margin in proportion.
 - Line-card manager: the small build is not laid out. Its one layout attempt
   (110,621 cells) missed setup at the slow corner by 9.55 ps after clock-tree
   synthesis, at prdata_o[8] on a path from the QUEUE_INDEX register through
