@@ -35,9 +35,11 @@ The manager is at its own release 1.0. Its ID register reads 0x4C430100,
 version 1.0, and every feature of its specification is present. Its large
 build meets 425 MHz unit by unit and over unit timing models after synthesis
 (make synth-lc-units, and the steps of make synth-lc-top on its unit
-netlists), its layout build meets both
-corners with every net routed (make pnr-lc), and that netlist passes make
-gate-lc. No known issue corrupts data or hangs it, provided that the register
+netlists), and the synthesized netlist of its layout build passes make
+gate-lc. Its layout build met both corners with every net routed (make
+pnr-lc) on the RTL before the last change of rz_lc_buffer, and misses on the
+present RTL by 19.7 ps of setup and 4.0 ps of hold, as listed in the known
+issues. No known issue corrupts data or hangs it, provided that the register
 file macro's write mask is active high, as given in the known issues.
 
 ## Block diagram
@@ -421,21 +423,30 @@ which a block is laid out at reduced size. make pnr-lc therefore lays out
 the layout build (4 outputs, 4 classes, 2 sources, 1,024 cells), which keeps
 the small build's buffer depth and RAM macros, at 25 % core utilization and
 both corners, with the manager's configuration and SDC. The following table
-gives its result on the RTL of this release.
+gives its result on the present RTL and on the RTL before the change of
+rz_lc_buffer's ownership writes.
 
-| Figure | Value |
-|---|---|
-| Cells (logic, and taps, fill and decap) | 27,766 and 122,701 |
-| Flip-flops | 2,711 |
-| RAM macros | 3 (two fakeram7_2048x39, one fakeregfile_128x64) |
-| Nets routed, unrouted | 27,807, 0 |
-| Router DRC violations | 0 |
-| Worst setup and hold slack at the slow corner (WC) | +29.6 ps, +91.8 ps |
-| Worst setup and hold slack at the fast corner (BC) | +513.2 ps, +37.2 ps |
+| Figure | Present RTL | Earlier RTL |
+|---|---|---|
+| Cells (logic with the macros, and taps, fill and decap) | 28,271 and 124,132 | 27,766 and 122,701 |
+| Flip-flops and macros | 2,787 | 2,711 |
+| RAM macros | 3 (two fakeram7_2048x39, one fakeregfile_128x64) | 3 |
+| Nets routed, unrouted | 28,307, 0 | 27,807, 0 |
+| Router DRC violations | 0 | 0 |
+| Worst setup and hold slack at the slow corner (WC) | -19.7 ps, +91.3 ps | +29.6 ps, +91.8 ps |
+| Worst setup and hold slack at the fast corner (BC) | +517.7 ps, -4.0 ps | +513.2 ps, +37.2 ps |
 
-Detailed routing peaked at 13.8 GB with four threads and took about 90
-minutes. make gate-lc ran on the synthesized netlist of the same run and
-passed (see the measured results).
+The layout of the present RTL misses at 11 setup endpoints at WC and 9 hold
+endpoints at BC, so make pnr-lc fails on it. Every setup endpoint starts at
+paddr_i[5], whose 705 ps input delay the flow lengthened by about 450 ps of
+hold buffers, and ends in a class-table or reservation register of
+rz_lc_regs through the reservation compare of a write. The hold endpoints are
+the data and address inputs of the free-list RAM macro, whose clock arrives
+48 ps after that of the launching flip-flops, and the write enable of the
+ownership register file. None of these paths changed in the RTL between the
+two layouts. Detailed routing of the present RTL peaked at 15.2 GB with four
+threads and took 54 minutes. make gate-lc ran on the synthesized netlist of
+the present RTL and passed (see the measured results).
 
 ## Known issues
 
@@ -485,6 +496,17 @@ on the register file macro's write mask.
   about 2 minutes on two cores, and no whole two-slot run of the final tree
   was made. The run is processor-bound, so a slower machine shrinks the
   margin in proportion.
+- Line-card manager: make pnr-lc of the layout build misses on the present
+  RTL, by 19.7 ps of setup at WC and 4.0 ps of hold at BC, with every net
+  routed and no DRC violation. It is the second layout attempt. The first,
+  on the RTL before the change of rz_lc_buffer's ownership writes, met both
+  corners (+29.6 ps and +37.2 ps), and the failing paths did not change
+  between the two. The setup paths run from paddr_i through the reservation
+  compare of a class-table write in rz_lc_regs. A decode of paddr_i
+  registered in the APB setup cycle would take the address decode off them.
+  The hold paths end at the free-list RAM macro, whose clock branch arrives
+  48 ps after that of the launching flip-flops, and the flow's hold repair
+  left them.
 - Line-card manager: the small build is not laid out. Its one layout attempt
   (110,621 cells) missed setup at the slow corner by 9.55 ps after clock-tree
   synthesis, at prdata_o[8] on a path from the QUEUE_INDEX register through
