@@ -33,7 +33,7 @@ async: smtbmc yices
 voq: smtbmc yices
 seq: smtbmc yices
 sorter: smtbmc bitwuzla
-regs: smtbmc bitwuzla
+regs: smtbmc yices
 flag: smtbmc yices
 
 [script]

@@ -78,8 +78,10 @@ counters task.
 
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
-reset within the depth of the task. The flag task reaches a flag set by the
-sweep, a wait for the backlog and a snapshot inside an open window at K = 6.
+reset within the depth of the task. The cover runs use smtbmc yices, except
+reach.sorter, which uses smtbmc bitwuzla. The flag task reaches a flag set by
+the sweep, a wait for the backlog and a snapshot inside an open window at
+K = 6.
 A window with two counted snapshots needs more than 110 cycles from reset and
 is not covered within the time limit. This was found when the flag cover was
 written and has not been tried since.
@@ -167,6 +169,12 @@ timed since. With two jobs on a shared eight-core machine the set then took
 greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s. The
 three flag_deadline tasks took 32 s to 52 s each when run alone, three at a
 time.
+
+reach.regs has since moved from bitwuzla to yices, which needed less
+processor time for this cover in two runs of each solver. With
+`make -C dv/formal BUILD=<absolute build folder> reach.regs` on a shared
+eight-core machine, with two other cover runs beside it, the task then took
+142 s of processor time and 141 s of wall time.
 
 ## 7 Line-Card Manager
 
