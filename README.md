@@ -182,8 +182,12 @@ parts in processor seconds are listed in the following table.
 Later commits change the ownership writes of rz_lc_buffer, add the formal
 helpers of that change and add three top tests of the manager on the RAM
 macro models, whose build took 229 processor seconds. No whole two-slot run
-of the final tree was made. The eight-slot time of the current tree has not
-been measured.
+of the final tree was made. On all eight cores (eight job slots) a clean
+clone of commit 2612541, which holds those changes, passed every one of its
+40 parts in 29 minutes (1,757 s) with an empty HOME, using about 12,200
+processor seconds. Four proof runs of another build shared the machine for
+its first half. The one later change of CI is the engine of the cover
+reach.regs, run on its own with make formal.
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -230,7 +234,7 @@ listed in the following table.
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +351.2 ps (rz_voq_state, from inputs). See the table below |
-| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit f4e5e0d with an empty HOME: every one of 40 parts passed in 105 minutes (6,319 s), with a layout running on the other six cores. Later commits add the manager's top tests on the RAM macro models (229 processor seconds of build) and were not measured in a whole two-slot run |
+| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit f4e5e0d with an empty HOME: every one of 40 parts passed in 105 minutes (6,319 s), with a layout running on the other six cores. Later commits add the manager's top tests on the RAM macro models (229 processor seconds of build) and were not measured in a whole two-slot run. Eight job slots, clean clone of commit 2612541: every one of 40 parts passed in 29 minutes (1,757 s) |
 
 ## Timing at N = 64
 
@@ -376,7 +380,7 @@ simulation figure comes from the small build, unless the row names another.
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
 | Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound of section 7.5 is proved by k-induction (lc_top.report_turnover, 18 cycles) |
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check, also on the present rz_lc_buffer. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40). In the run before the change of the buffer's ownership writes, up to 7,739 cells were queued in lossless_no_drop, and random traffic reached 8,180 cells queued with flushes and released addresses reused |
-| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 27 cover points | make coverage (coverage-lc) | Lines 96.9 % (216 of 223 Verilator points), branches 96.3 % (285 of 296), 27 of 27 cover points hit, with no exclusion. Measured before the three top tests on the RAM macro models were added |
+| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 27 cover points | make coverage (coverage-lc) | Lines 96.9 % (216 of 223 Verilator points), branches 96.3 % (285 of 296), 27 of 27 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
 | Gate-level run of the layout build's synthesized netlist (28,556 cells with three macros), with the macro models under the register file's mask assumption given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
 
