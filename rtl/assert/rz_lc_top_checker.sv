@@ -163,13 +163,15 @@ module rz_lc_top_checker
   logic [SUM_W-1:0] cells_total;
   logic [CELLS-1:0] cells_owned;
 
-  // The macro build has no ownership view, so its sum counts the held cells
-  // of the address shadow instead
+  // The macro build has no ownership view, so its sum and its release check
+  // use the held cells of the address shadow instead
 `ifdef RZ_LC_ASAP7_MACROS
-  assign cells_owned = held;
+  localparam bit OWNED_VIEW = 1'b0;
 `else
-  assign cells_owned = owned_i;
+  localparam bit OWNED_VIEW = 1'b1;
 `endif
+
+  assign cells_owned = OWNED_VIEW ? owned_i : held;
 
   always_comb begin
     cells_total = SUM_W'(free_count_i);
@@ -196,10 +198,10 @@ module rz_lc_top_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       join_valid_i |-> state_q[join_addr_i] == CELL_HELD);
 
-`ifndef RZ_LC_ASAP7_MACROS
-  a_owned_is_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) owned_i == held);
-`endif
+  if (OWNED_VIEW) begin : g_owned_view
+    a_owned_is_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owned_i == held);
+  end
 
   a_length_is_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni) length_mismatch == '0);
@@ -330,15 +332,9 @@ module rz_lc_top_checker
   a_set_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |-> enq_phase_i);
 
-`ifdef RZ_LC_ASAP7_MACROS
   a_check_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_pop_i |-> owned_head_i == held[join_addr_i]);
-`else
-  a_check_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_pop_i |-> owned_head_i == owned_i[join_addr_i]);
-`endif
+      release_pop_i |-> owned_head_i == cells_owned[join_addr_i]);
 
   // ---------------------------------------------------------------------------
   // Priority-group and pool counts
