@@ -130,9 +130,10 @@ B + 2    Grants appear on grant_valid_o and grant_port_o for one cycle
 B + 8    Latest cycle of the asynchronous round's decision (section 9)
 =======  ======================================================================
 
-A slot boundary at which the scheduler is disabled serves nothing, takes no
-snapshot and runs no round. The connection map, busy state, fabric commands
-and acknowledgments keep working.
+Only slots of a running frame are enabled, so the slot that starts at the
+frame boundary applying ENABLE = 0 serves nothing. A slot that is not enabled
+also takes no snapshot and runs no round. The connection map, busy state,
+fabric commands and acknowledgments keep working.
 
 3.3 Cell crossing
 -----------------
@@ -168,7 +169,7 @@ A head report gives the slot stamp of the VOQ's head cell. A line card sends a
 head report whenever a grant or a discard leaves a VOQ with a new head cell.
 The stamp of a cell is the value of slot_count_o in the cycle in which the
 arrival report that carried the cell was accepted. A count of zero changes
-nothing.
+nothing. A resync report's PORT and VALUE are ignored.
 
 4.2 Acceptance
 --------------
@@ -181,9 +182,8 @@ low in the following cases, and high otherwise.
   and never covers a serve cycle.
 * The sorter backlog of that input is at BACKLOG_LIMIT (section 7.2).
 
-s_rep_tready_o can be high from the first cycle after reset ends. A low
-tready never signals a reset to a line card, which learns of a reset from
-rep_resync_o.
+A low tready never signals a reset to a line card, which learns of a reset
+from rep_resync_o.
 
 4.3 Resynchronization
 ---------------------
@@ -214,13 +214,14 @@ sets its bit in ERR_STATUS (section 11).
 Case                                   Outcome
 =====================================  ============================================================
 Discard larger than the occupancy      Occupancy set to 0. Let the excess be the count minus the
-                                       occupancy. If the excess is at most the number of grants
-                                       issued to that VOQ while the report waited with tvalid high
-                                       and tready low, a stale-grant event is raised. Otherwise an
-                                       underflow error is raised and the input and output are
-                                       captured in UNDERFLOW_CAPTURE.
+                                       occupancy. If the excess is at most the number of serves of
+                                       that VOQ in cycles in which the report waited with tvalid
+                                       high and tready low, a stale-grant event is raised.
+                                       Otherwise an underflow error is raised and the input and
+                                       output are captured in UNDERFLOW_CAPTURE.
 Arrival beyond 2^16 - 1                Occupancy saturates at 65535, overflow error.
-KIND reserved, or PORT >= N            Report accepted and dropped, bad-report error.
+KIND reserved                          Report accepted and dropped, bad-report error.
+PORT >= N, KIND 0 to 2                 Report accepted and dropped, bad-report error.
 Resync while rep_resync_o is low       Report accepted and dropped, bad-report error.
 Head report for an empty VOQ           Report accepted and dropped, no error.
 =====================================  ============================================================
@@ -396,10 +397,10 @@ document gives it in Section II.B, steps 1 to 4, with the following rules.
 * The steps repeat until no head is offered.
 
 The rotation pointer is 0 for the first greedy snapshot after reset and
-advances by one, modulo N, at every greedy snapshot. An equivalent statement
-of the rule is that the block repeatedly takes, among the free unbusy pairs
-with nonempty keys, the greatest key, then the input first in rotation order,
-then the lower output index.
+advances by one, modulo N, at every greedy snapshot taken. A skipped snapshot
+leaves it. An equivalent statement of the rule is that the block repeatedly
+takes, among the free unbusy pairs with nonempty keys, the greatest key, then
+the input first in rotation order, then the lower output index.
 
 The matching is delivered within G_BOUND = 3N + 64 cycles of the snapshot
 cycle (256 at N = 64). The result is a partial permutation and is maximal: no
@@ -471,10 +472,11 @@ lock output, a grant count, and an optional reservation with a countdown. Each
 output has a round-robin pointer and is free, locked or reserved. Pointers are
 0 after reset and keep their values across mode changes.
 
-On entering asynchronous mode at a frame boundary every connected input
-becomes locked to its current output with a grant count of 0, and its output
-becomes locked by it. On leaving it every lock and reservation is dropped and
-the connections stay.
+Enabling the scheduler with MODE 2 enters asynchronous mode, and the frame
+boundary that applies ENABLE = 0 leaves it. On entering asynchronous mode at a
+frame boundary every connected input becomes locked to its current output with
+a grant count of 0, and its output becomes locked by it. On leaving it every
+lock and reservation is dropped and the connections stay.
 
 9.2 Slot sequence
 -----------------
@@ -488,7 +490,7 @@ Check of a locked input i with lock output j:
 
 * If cycle S granted VOQ (i, j), the grant count increases by one.
 * If VOQ (i, j) is empty, the lock is released. Otherwise, if the grant count
-  has reached SERVICE_CAP, the lock is released and a cap expiry is counted.
+  is at least SERVICE_CAP, the lock is released and a cap expiry is counted.
 * If the input holds a reservation and was not released, its countdown
   decreases by one for a grant in cycle S. When the countdown reaches 0, the
   input switches.
@@ -552,8 +554,9 @@ changes only at slot boundaries. A port whose map entry or partner changes is
 busy from that boundary. A busy port receives no grant, takes no part in
 matching or arbitration, and is not released.
 
-A busy port waits for its command to be accepted. It leaves the busy state at
-the first slot boundary at which both of the following hold.
+A busy port stays busy until the command that carries its latest change has
+been accepted (section 10.2). It then leaves the busy state at the first slot
+boundary at which both of the following hold.
 
 * At least max(1, L - 1) slot boundaries have passed since the cycle in which
   its command was accepted.
@@ -568,11 +571,12 @@ the lateness of an acknowledgment.
 With an acknowledgment in time, a port whose command is accepted at the
 boundary of slot a receives its first grant in slot a + L - 1, and that cell
 crosses in slot a + L. The fabric reconfigures in slots a to a + L - 1. An
-acknowledgment is in time when it arrives before the boundary of slot
-a + max(1, L - 1). A later acknowledgment raises a late-acknowledgment error,
-and the port stays busy until it arrives. Lateness is judged on the ports that
-still record the acknowledged tag, so an acknowledgment whose ports have all
-been given a newer command by a resend raises no late-acknowledgment error.
+acknowledgment is in time when it arrives before the boundary that completes
+the max(1, L - 1) boundaries counted from the cycle in which its command was
+accepted. A later acknowledgment raises a late-acknowledgment error, and the
+port stays busy until it arrives. Lateness is judged on the ports that still
+record the acknowledged tag, so an acknowledgment whose ports have all been
+given a newer command by a resend raises no late-acknowledgment error.
 
 10.2 Commands
 -------------
@@ -588,7 +592,9 @@ into the pending set, so nothing is lost. A command is held stable until
 fab_cmd_ready_i is high.
 
 A command is outstanding from the cycle after its acceptance until it is
-acknowledged or skipped. Each busy port records the tag of its command.
+acknowledged or skipped. Each busy port records the tag of the latest
+accepted command whose masks include it, and stays busy while a change of it
+is pending.
 
 10.3 Acknowledgments
 --------------------
@@ -615,17 +621,19 @@ The ports stay busy until software resends the map.
 ---------------------
 
 After reset every port is busy and disconnected, and acknowledgments are
-ignored without error. At the boundary of slot ACK_TIMEOUT the block marks
-every port changed, and the next boundary presents a command with tag 0 that
-disconnects every port. Ports leave the busy state by the rules of section
-10.1.
+ignored without error. At the first slot boundary whose slot number is at
+least ACK_TIMEOUT the block marks every port changed, and the next boundary
+presents a command with tag 0 that disconnects every port. Ports leave the
+busy state by the rules of section 10.1.
 
 Writing COMMAND.RESEND marks every port changed and busy at the first slot
 boundary after the cycle in which the write completes. At that boundary every
-outstanding command is retired without an acknowledgment, so that the full
-map can always be presented, even after 64 commands were lost. The full map
-then goes out as a command with both masks all ones. An acknowledgment of a
-retired command is not valid and raises a bad-acknowledgment error.
+outstanding command is retired without an acknowledgment, so that the full map
+can always be presented, even after 64 commands were lost. At that boundary
+the timeout is judged against the commands outstanding before it, and a
+command accepted in that cycle restarts the count. The full map then goes out
+as a command with both masks all ones. An acknowledgment of a retired command
+is not valid and raises a bad-acknowledgment error.
 
 A RESEND write that completes before the cycle in which the start command is
 accepted has no effect, because the start command already disconnects every
@@ -640,10 +648,11 @@ before the reset cannot name a new command.
 -----------
 
 The registers are reached over APB4 with no wait states. Addresses are byte
-addresses of 32-bit registers. pstrb_i masks the bytes of a write. A read of
-an unmapped address returns 0, and a write to an unmapped address or to a
-read-only register is ignored. Both raise pslverr_o. The register map is
-given in the following table.
+addresses of 32-bit registers, and paddr_i[1:0] is ignored. pstrb_i masks the
+bytes of a write. A read of an unmapped address returns 0, and a write to an
+unmapped address or to a read-only register is ignored. Both raise pslverr_o.
+Bits outside the named fields read as 0, and writes to them are ignored. The
+register map is given in the following table.
 
 =======  =================  ======  ============  ===============================================
 Offset   Name               Access  Reset         Description
@@ -719,23 +728,23 @@ LFSR_SEED /= 0                                                      LFSR does no
 11.4 Errors and interrupt
 -------------------------
 
-Every error sets its bit in ERR_STATUS and is counted in its counter.
-Writing 1 to a bit clears it. irq_o is high while any bit of ERR_STATUS AND
-ERR_IRQ_EN is set, one cycle after the bit changes. The bits are listed in the
-following table.
+Every error sets its bit in ERR_STATUS and advances its counter (section
+11.5). Writing 1 to a bit clears it. irq_o is high while any bit of ERR_STATUS
+AND ERR_IRQ_EN is set, one cycle after the bit changes. The bits are listed in
+the following table.
 
 ====  =============  ===================================================
 Bit   Name           Raised by
 ====  =============  ===================================================
 0     UNDERFLOW      Discard beyond the stale-grant margin (section 4.5)
 1     OVERFLOW       Arrival beyond 65535 cells
-2     BAD_REPORT     Reserved kind, port >= N, or unexpected resync
+2     BAD_REPORT     Bad report (section 4.5)
 3     STALE_GRANT    Discard within the stale-grant margin
 4     LATE_MATCHING  Matching not delivered by its frame boundary
 5     LATE_ACK       Acknowledgment after the guard
 6     ACK_TIMEOUT    No acknowledgment for ACK_TIMEOUT slots
 7     BAD_ACK        Acknowledgment of a tag not outstanding
-8     SKIPPED_ACK    Outstanding commands skipped by a later tag
+8     SKIPPED_ACK    Acknowledgment that skips outstanding commands
 9     CFG            Illegal shadow set at a frame boundary or write
 ====  =============  ===================================================
 
@@ -778,7 +787,8 @@ cycle W, every counter counts no event whose cycle at the ports is W or
 earlier, and every event of a later cycle. The cycle of an event at the ports
 is the cycle in which it is seen there: frame_start_o for FRAMES,
 grant_valid_o for GRANTS, the handshake of a command for COMMANDS and the
-acknowledgment for ACKS. The cycle of an error is its cycle C of section 11.4,
+acknowledgment for ACKS. A read in cycle E + 3 or later returns a port event
+of cycle E counted. The cycle of an error is its cycle C of section 11.4,
 which is the transfer of the report or acknowledgment, or for an error with
 no transfer the frame boundary, slot boundary or write given there. An error
 whose transfer is in cycle W is therefore not counted, and one whose transfer
@@ -806,7 +816,8 @@ Offset   Counter          Counts
 0x134    LATE_ACKS        Late acknowledgments
 0x138    ACK_TIMEOUTS     Acknowledgment timeouts
 0x13C    BAD_ACKS         Bad acknowledgments
-0x140    SKIPPED_ACKS     Skipped commands
+0x140    SKIPPED_ACKS     Skipped commands, one count per command. The SKIPPED_ACK
+                          bit is set once per acknowledgment.
 0x144    CFG_ERRORS       Illegal shadow sets
 =======  ===============  ==========================================================
 
@@ -821,7 +832,7 @@ stamp, flag, list, pointer, lock, connection, counter and error bit, and loads
 every register with its reset value. rep_resync_o is high from reset (section
 4.3). Commands that the fabric had before the reset are forgotten, and
 acknowledgments are ignored until the start command (section 10.4). Every
-port accepts a transfer from the first cycle after rst_ni is sampled high.
+port accepts a transfer from the first cycle in which rst_ni is high.
 
 13 Meeting Requests
 ===================
@@ -929,7 +940,8 @@ W_async(p) = ceil((p + 1) / SERVICE_CAP) x (AGE_LIMIT + D + (N + 1)^2 P)
 The following progress properties hold with acknowledgments in time, and are
 checked by assertion.
 
-* A lock is released after at most SERVICE_CAP grants.
+* A lock is released after at most SERVICE_CAP grants, or at its next check
+  when SERVICE_CAP is lowered below its grant count.
 * A locked, unbusy input whose VOQ is empty after the serve is released in
   that slot and takes part in that slot's round.
 * A matching of a frame mode with a legal configuration is delivered before
