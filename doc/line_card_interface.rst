@@ -247,7 +247,8 @@ No.   Condition                                            Outcome
 
 An admitted cell raises the count of its region by one at the end of A + 2. A
 drop of a lossless class with reason NO_BUFFER or HEADROOM_FULL is a lossless
-drop, which is an error (section 8.5). A DISABLED drop is not an error for any
+drop, which is an error (section 8.5). Whether a drop is lossless is decided
+on the class at the start of A + 1. A DISABLED drop is not an error for any
 class.
 
 4.5 Departures
@@ -551,9 +552,9 @@ the implementation, within the bounds below and the rules of sections 7.3, 7.4
 and 7.6. A testbench checks each report against the states that those
 sections give for its rising cycle, not the order of outputs.
 
-The bounds apply while m_rep_tready_i is high and rep_resync_i is low. They
-are listed in the following table, with c the cycle at whose start the
-obligation stands.
+The bounds hold for an obligation whose cycles from c to its bound all have
+m_rep_tready_i high and rep_resync_i low, where c is the cycle at whose start
+the obligation stands. They are listed in the following table.
 
 ===========  ==================  ============================================
 Report       Bound               Obligation
@@ -611,13 +612,14 @@ scheduler lowers rep_resync_o.
 ----------
 
 The registers are reached over APB4 with no wait states. pready_o is always 1.
-Addresses are byte addresses of 32-bit registers. pstrb_i masks the bytes of
-a write, and a byte whose strobe is low keeps its value. In a write-only
-register a byte whose strobe is low is taken as 0. pprot_i is ignored. A read
-of an unmapped address returns 0, and a write to an unmapped address or to a
-read-only register is ignored. Both raise pslverr_o. Fields narrower than
-their register read 0 in the unused bits, and writes to those bits are
-ignored. A read returns the state at the start of its access cycle.
+Addresses are byte addresses of 32-bit registers, and paddr_i[1:0] is ignored.
+pstrb_i masks the bytes of a write, and a byte whose strobe is low keeps its
+value. In a write-only register a byte whose strobe is low is taken as 0.
+pprot_i is ignored. A read of an unmapped address returns 0, and a write to an
+unmapped address or to a read-only register is ignored. Both raise pslverr_o.
+Fields narrower than their register read 0 in the unused bits, and writes to
+those bits are ignored. A read returns the state at the start of its access
+cycle.
 
 8.2 Register map
 ----------------
