@@ -569,8 +569,9 @@ apply (section 11.2), to the busy exits, to the acknowledgment timeout and to
 the lateness of an acknowledgment.
 
 With an acknowledgment in time, a port whose command is accepted at the
-boundary of slot a receives its first grant in slot a + L - 1, and that cell
-crosses in slot a + L. The fabric reconfigures in slots a to a + L - 1. An
+boundary of slot a receives its first grant in slot a + max(1, L - 1), and
+that cell crosses in the next slot. The fabric reconfigures in slots a to
+a + L - 1. An
 acknowledgment is in time when it arrives before the boundary that completes
 the max(1, L - 1) boundaries counted from the cycle in which its command was
 accepted. A later acknowledgment raises a late-acknowledgment error, and the
