@@ -20,12 +20,31 @@ from rz_model import Model  # noqa: E402
 from rz_trace import TraceError, read_trace  # noqa: E402
 
 
+def release_boundary(record, boundaries, guard_at):
+    """Index of the boundary at which the ports of a command leave busy, or
+    None while it lies beyond the boundaries seen so far."""
+    if record["ack"] is None:
+        return None
+    if "release" in record:
+        return record["release"]
+    index = max(record["slot"] + 1, bisect_right(boundaries, record["ack"]))
+    while index < len(boundaries):
+        if index - record["slot"] >= max(1, guard_at(boundaries[index]) - 1):
+            record["release"] = index
+            return index
+        index += 1
+    return None
+
+
 def busy_grant_violations(trace, guard_at):
     """Grants to ports named in an accepted command before they may leave busy.
 
     Works from the trace lines alone: the port is busy from the command's
-    presentation until max(1, L - 1) boundaries after its acceptance and a
-    boundary after its acknowledgment (section 10.1)."""
+    presentation until the first boundary after its acknowledgment at which
+    max(1, L - 1) boundaries have passed since its acceptance. L is the value
+    of each boundary cycle, guard_at(cycle), so a new L applied at a frame
+    boundary governs the guards in progress from the next boundary on
+    (section 10.1)."""
     n = trace.n_ports
     boundaries = []
     presented = {}
@@ -67,18 +86,23 @@ def busy_grant_violations(trace, guard_at):
                 record = commands.get(latest.get(port))
                 if record is None or serve < record["start"]:
                     continue
-                need = max(1, guard_at(record["accept"]) - 1)
-                release_slot = record["slot"] + need
-                if record["ack"] is None or release_slot >= len(boundaries):
-                    busy = True
-                else:
-                    first = max(release_slot, bisect_right(boundaries, record["ack"]))
-                    busy = first >= len(boundaries) or serve < boundaries[first]
+                first = release_boundary(record, boundaries, guard_at)
+                busy = first is None or serve < boundaries[first]
                 if busy:
                     name = f"input {port}" if port < n else f"output {port - n}"
                     violations.append(f"cycle {c}: grant {event.args[0]}:{event.args[1]} while "
                                       f"{name} is busy with command tag {record['tag']}")
     return violations
+
+
+def guard_timeline(model):
+    """GUARD_LEN active in a cycle. A value applied at a frame boundary is
+    active from the cycle after it (section 11.2)."""
+    starts = [entry[0] for entry in model.active_line]
+
+    def guard_at(cycle):
+        return model.active_line[bisect_right(starts, cycle) - 1][1].guard_len
+    return guard_at
 
 
 def main():
@@ -99,12 +123,7 @@ def main():
                   max_outcomes=args.candidates, keep_mismatches=max(args.show, 1))
     model.run()
 
-    starts = [entry[0] for entry in model.active_line]
-
-    def guard_at(cycle):
-        return model.active_line[bisect_right(starts, cycle) - 1][1].guard_len
-
-    busy = busy_grant_violations(trace, guard_at)
+    busy = busy_grant_violations(trace, guard_timeline(model))
     violations = [v for v in model.violations if v is not None] + busy
     violation_count = len(model.violations) + len(busy)
     elapsed = time.time() - started

@@ -16,6 +16,7 @@ import pytest
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
+import check_trace  # noqa: E402
 import rz_model as rm  # noqa: E402
 from rz_trace import TraceError, parse_lines, read_trace  # noqa: E402
 
@@ -704,6 +705,82 @@ def test_guard_rewrite_lateness_in_boundary_cycle():
     assert not any(model.branches[0].busy)
     model = run_free(lines + [f"END {boundary(16) - 1}"])
     assert all(model.branches[0].busy)
+
+
+# The same resend with L = 6, lowered to 2 at the frame boundary of slot 12
+def guard_lower_lines(ack):
+    lines = preamble(4, guard=6, ctrl=0x1)
+    lines += ["W 150 0x00c 0x1 0xf", "W 170 0x018 0x2 0xf", f"ACK {ack} 1"]
+    return lines
+
+
+def test_guard_lowered_governs_guard_in_progress():
+    # acknowledged in cycle 183: L = 6 of the boundary cycle of slot 12 keeps
+    # the ports busy there, and L = 2 releases them at slot 13, not slot 16
+    lines = guard_lower_lines(183)
+    model = run_free(lines + [f"END {boundary(13) - 1}"])
+    assert all(model.branches[0].busy)
+    model = run_free(lines + [f"END {boundary(13)}"])
+    assert not any(model.branches[0].busy)
+    assert errors_at(model, rm.ERR_LATE_ACK) == []
+
+
+def test_guard_lowered_ack_in_boundary_cycle_in_time():
+    # one boundary of five under L = 6 in the boundary cycle of slot 12
+    lines = guard_lower_lines(boundary(12))
+    model = run_free(lines + [f"END {boundary(13)}"])
+    assert errors_at(model, rm.ERR_LATE_ACK) == []
+    assert not any(model.branches[0].busy)
+
+
+def test_guard_lowered_makes_ack_late():
+    # two boundaries after slot 13, in time under L = 6, late under L = 2
+    lines = guard_lower_lines(boundary(13) + 3)
+    model = run_free(lines + [f"END {boundary(14)}"])
+    assert errors_at(model, rm.ERR_LATE_ACK) == [boundary(13) + 3]
+    assert not any(model.branches[0].busy)
+    model = run_free(lines + [f"END {boundary(14) - 1}"])
+    assert all(model.branches[0].busy)
+
+
+def busy_lines(lines, resend, write_guard, guard, ack, grants):
+    """Resend and guard rewrite with the port-side lines of the busy check.
+
+    Slot and command lines are written out as the ports show them, so the
+    trace check of busy grants can be run without the design."""
+    lines = lines + [f"W {resend} 0x00c 0x1 0xf", f"W {write_guard} 0x018 {guard:#x} 0xf",
+                     f"ACK {ack} 1"]
+    lines += [f"SLOT {boundary(s)} {s} {int(s >= 4 and s % 8 == 4)}" for s in range(20)]
+    marked = min(s for s in range(20) if boundary(s) > resend)
+    lines += ["CMD 37 0 0xf 0xf -", f"CMD {boundary(marked + 1)} 1 0xf 0xf 0:0"]
+    lines += [f"GRANT {cycle} 0 0" for cycle in grants]
+    return lines + [f"END {boundary(19)}"]
+
+
+def busy_violations(lines):
+    trace = parse_lines(sorted_lines(lines))
+    model = rm.Model(trace, observe=False).run()
+    return check_trace.busy_grant_violations(trace, check_trace.guard_timeline(model))
+
+
+def test_busy_check_follows_lowered_guard():
+    # Accepted at slot 11 with L = 6 and acknowledged in cycle 183. L = 2 is
+    # applied at the frame boundary of slot 12, where L = 6 still holds, so
+    # the ports leave busy at slot 13 instead of slot 16.
+    lines = preamble(4, guard=6, ctrl=0x1)
+    early = busy_lines(lines, 150, 170, 2, 183, [boundary(12) + 2])
+    assert len(busy_violations(early)) == 2
+    assert busy_violations(busy_lines(lines, 150, 170, 2, 183, [boundary(13) + 2])) == []
+
+
+def test_busy_check_follows_raised_guard():
+    # Accepted in the frame boundary cycle of slot 12 with L = 2, the value of
+    # that cycle, and acknowledged in cycle 199. L = 6 governs from slot 13,
+    # so the ports leave busy at slot 17 instead of slot 13.
+    lines = preamble(4, guard=2, ctrl=0x1)
+    early = busy_lines(lines, 166, 170, 6, 199, [boundary(13) + 2, boundary(16) + 2])
+    assert len(busy_violations(early)) == 4
+    assert busy_violations(busy_lines(lines, 166, 170, 6, 199, [boundary(17) + 2])) == []
 
 
 def test_ack_timeout_rewrite_old_value_in_boundary_cycle():
