@@ -9,6 +9,7 @@ module tb_rz_top;
   import rz_tb_flag_test_pkg::*;
   import rz_tb_seq_test_pkg::*;
   import rz_tb_err_test_pkg::*;
+  import rz_tb_guard_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -302,6 +303,7 @@ module tb_rz_top;
     longint unsigned seed_value;
     rz_tb_env        shared;
     rz_tb_err_test   test;
+    rz_tb_guard_test guard_test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");
@@ -323,7 +325,10 @@ module tb_rz_top;
       end
     join_none
 
-    test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
+    if (is_guard_test(test_name)) begin
+      guard_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
+      test = guard_test;
+    end else test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
     test.run();
 
     // Cells still held go to the cell file
