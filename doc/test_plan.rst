@@ -130,6 +130,18 @@ only at N = 64, which is not instrumented (section 4.1).
    * - K or L rewritten mid-frame
      - Unit seq_all; top kl_rewrite
      - c_frame_len_change, c_guard_len_change
+   * - A new L applied at a frame boundary to a guard in progress: the exit
+       from the busy state and the lateness of an acknowledgment before, in
+       and after that boundary cycle, with L lowered and raised, and K
+       shortened across a guard, with the next L applied at a boundary of
+       the short frame
+     - Top guard_lowered_in_progress, guard_raised_in_progress,
+       guard_lowered_late_ack, guard_lowered_ack_at_frame,
+       guard_raised_ack_at_frame, guard_raised_ack_in_time,
+       guard_frame_len_in_progress; the busy-grant check of the model's
+       trace check in every top test
+     - c_guard_len_change, and c_frame_len_change by
+       guard_frame_len_in_progress
    * - Mode switch under traffic
      - Unit seq_all; top mode_switch
      - c_mode_switch
