@@ -575,7 +575,11 @@ a + L - 1. An
 acknowledgment is in time when it arrives before the boundary that completes
 the max(1, L - 1) boundaries counted from the cycle in which its command was
 accepted. A later acknowledgment raises a late-acknowledgment error, and the
-port stays busy until it arrives. Lateness is judged on the ports that still
+port stays busy until it arrives. Where L changes during a guard, lateness is
+judged in the cycle of the acknowledgment, against the L active in that cycle.
+It is late when the boundaries counted up to and including that cycle number
+at least max(1, L - 1), so a lowered L that the count already meets makes an
+acknowledgment late from the cycle after the frame boundary that applies it. Lateness is judged on the ports that still
 record the acknowledged tag, so an acknowledgment whose ports have all been
 given a newer command by a resend raises no late-acknowledgment error.
 
