@@ -111,12 +111,6 @@ module rz_async_engine_checker
       input_reserved_q[i] |-> input_locked_q[i])
     else $error("input %0d reserved without a lock", i);
 
-    a_grant_count_within_cap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_count_q[i] != $past(
-        grant_count_q[i]
-    ) && grant_count_q[i] != '0 |-> grant_count_q[i] <= cfg.cfg.service_cap)
-    else $error("input %0d grant count above SERVICE_CAP", i);
-
     a_cap_expiry_is_release :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       events.cap_expiry[i] |-> events.release_lock[i])
@@ -238,13 +232,18 @@ module rz_async_engine_checker
   logic [N_PORTS-1:0][PORT_W-1:0] was_output_q;
   logic [N_PORTS-1:0][   CFG_W:0] lock_grants_q;
   logic [N_PORTS-1:0][   CFG_W:0] lock_grants;
+  logic [N_PORTS-1:0]             lock_started;
+  logic [N_PORTS-1:0]             lock_checked;
+  logic [N_PORTS-1:0][   CFG_W:0] checked_grants;
   logic [N_PORTS-1:0]             empty_check_q;
 
   always_comb begin
     for (int i = 0; i < N_PORTS; i++) begin
-      lock_grants[i] = (input_locked_q[i] &&
-                        (!was_locked_q[i] || (lock_output_q[i] != was_output_q[i])))
-                     ? '0 : lock_grants_q[i];
+      lock_started[i] = input_locked_q[i] &&
+                        (!was_locked_q[i] || (lock_output_q[i] != was_output_q[i]));
+      lock_grants[i] = lock_started[i] ? '0 : lock_grants_q[i];
+      lock_checked[i] = check_stage && serve.done && input_locked_q[i] && !link.in_busy[i];
+      checked_grants[i] = lock_grants[i] + (CFG_W + 1)'(serve.granted[i]);
     end
   end
 
@@ -266,11 +265,59 @@ module rz_async_engine_checker
     end
   end
 
-  // The cap bound assumes SERVICE_CAP constant while a lock holds.
+  // SERVICE_CAP may change at any frame boundary, so each lock is held to the
+  // cap of its latest check, or of its start before the first one. An idle
+  // input follows the active cap.
+  logic [N_PORTS-1:0][CFG_W-1:0] lock_cap_q;
+  logic [N_PORTS-1:0]            cap_due_q;
+  logic [N_PORTS-1:0]            cap_lowered_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lock_cap_q    <= {N_PORTS{CFG_RESET.service_cap}};
+      cap_due_q     <= '0;
+      cap_lowered_q <= '0;
+    end else begin
+      for (int i = 0; i < N_PORTS; i++) begin
+        if (!input_locked_q[i] || lock_started[i] || lock_checked[i]) begin
+          lock_cap_q[i] <= cfg.cfg.service_cap;
+        end
+        cap_due_q[i] <= lock_checked[i] && (serve.occupancy[i] != '0) &&
+                        (checked_grants[i] >= {1'b0, cfg.cfg.service_cap});
+        cap_lowered_q[i] <= lock_checked[i] && (serve.occupancy[i] != '0) &&
+                            (lock_grants[i] >= {1'b0, cfg.cfg.service_cap});
+      end
+    end
+  end
+
   for (genvar i = 0; i < N_PORTS; i++) begin : g_lock_service
     a_lock_within_cap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      input_locked_q[i] |-> lock_grants[i] < {1'b0, cfg.cfg.service_cap});
+      input_locked_q[i] |-> lock_grants[i] < {1'b0, lock_cap_q[i]})
+    else $error("input %0d locked with %0d grants under a cap of %0d", i, lock_grants[i],
+                lock_cap_q[i]);
+
+    a_grant_count_within_cap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_count_q[i] != $past(grant_count_q[i]) && grant_count_q[i] != '0
+      |-> grant_count_q[i] < lock_cap_q[i])
+    else $error("input %0d grant count %0d not below its cap of %0d", i, grant_count_q[i],
+                lock_cap_q[i]);
+
+    a_cap_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_due_q[i] |-> events.release_lock[i] && events.cap_expiry[i]
+                       && (!input_locked_q[i] || (lock_output_q[i] != was_output_q[i])))
+    else $error("input %0d kept its lock at or above SERVICE_CAP", i);
+
+    a_cap_expiry_due :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) events.cap_expiry[i] |-> cap_due_q[i])
+    else $error("cap expiry of input %0d below SERVICE_CAP or with an empty VOQ", i);
+
+    a_release_has_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      events.release_lock[i] |-> cap_due_q[i] || empty_check_q[i])
+    else $error("release of input %0d with a nonempty VOQ below SERVICE_CAP", i);
 
     a_empty_lock_released :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -293,6 +340,9 @@ module rz_async_engine_checker
 
   c_async_cap_expiry :
   cover property (@(posedge clk_i) disable iff (!rst_ni) events.cap_expiry != '0);
+
+  c_async_lowered_cap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (events.cap_expiry & cap_lowered_q) != '0);
 
   c_async_kept_connection :
   cover property (@(posedge clk_i) disable iff (!rst_ni) kept_connection);
