@@ -95,6 +95,11 @@ only at N = 64, which is not instrumented (section 4.1).
      - Unit async_all; top async_heavy, async_mean_delay
      - c_async_entry, c_async_release, c_async_kept_connection,
        c_async_reservation, c_async_cap_expiry
+   * - SERVICE_CAP lowered below the grant count of running locks, and
+       THRESHOLD rewritten, at frame boundaries
+     - Unit async_all (cases cap_lowered_under_lock, threshold_rewrite and
+       register_rewrite)
+     - c_async_lowered_cap, c_async_reservation
    * - Asynchronous release to round decision by cycle B + 8
      - Unit async_all; top async_heavy, target_async_rematch (release
        monitor)
@@ -216,6 +221,7 @@ c_iter_equal_requests      rz_iter_matcher    An iterative snapshot with two equ
 c_async_reservation        rz_async_engine    An input holds an early-search reservation
 c_async_release            rz_async_engine    A lock is released
 c_async_cap_expiry         rz_async_engine    A lock ends at the service cap
+c_async_lowered_cap        rz_async_engine    A lock ends at a cap lowered below its grant count
 c_async_kept_connection    rz_async_engine    A connection is kept without a lock
 c_cmd_stalled              rz_reconfig_seq    A fabric command is held with ready low
 c_cmd_window_full          rz_reconfig_seq    64 commands are outstanding (N = 64 builds only)

@@ -111,6 +111,11 @@ module tb_rz_async_engine;
   bit leave_request;
   int slot_index;
 
+  // Register writes applied at the next boundary, which is then a frame boundary
+  bit rewrite_request;
+  int rewrite_cap;
+  int rewrite_threshold;
+
   // Traffic, per mille per VOQ and slot
   bit traffic_on;
   int p_arrival;
@@ -119,6 +124,7 @@ module tb_rz_async_engine;
   int p_urgent;
   int p_serve_cycle;
   int p_mode;
+  int p_rewrite;
 
   // Serve of the current slot
   bit served_request[N];
@@ -150,6 +156,7 @@ module tb_rz_async_engine;
   int stat_same_locks;
   int stat_releases;
   int stat_caps;
+  int stat_lowered_caps;
   int stat_reserves;
   int stat_switch_count;
   int stat_switch_release;
@@ -464,10 +471,12 @@ module tb_rz_async_engine;
         bit served_lock;
         bit released;
         bit switch_now;
+        bit lowered;
         j           = m_lock[i];
         served_lock = granted_s[i] && conn_valid[i] && conn_output[i] == j;
         released    = 1'b0;
         switch_now  = 1'b0;
+        lowered     = m_count[i] >= service_cap;
         if (served_lock) m_count[i]++;
         if (occ[i][j] == 0) begin
           released = 1'b1;
@@ -475,6 +484,7 @@ module tb_rz_async_engine;
           released      = 1'b1;
           expect_cap[i] = 1'b1;
           stat_caps++;
+          if (lowered) stat_lowered_caps++;
         end
         expect_release[i] = released;
         if (released) stat_releases++;
@@ -698,12 +708,19 @@ module tb_rz_async_engine;
     // Boundary B
     @(negedge clk_i);
     boundary_update();
-    cfg_bus.slot_start = 1'b1;
-    cfg_bus.slot_count = cfg_bus.slot_count + 1'b1;
+    cfg_bus.slot_start  = 1'b1;
+    cfg_bus.slot_count  = cfg_bus.slot_count + 1'b1;
+    cfg_bus.frame_start = rewrite_request;
 
     // Serve cycle S
     @(negedge clk_i);
-    cfg_bus.slot_start = 1'b0;
+    cfg_bus.slot_start  = 1'b0;
+    cfg_bus.frame_start = 1'b0;
+    if (rewrite_request) begin
+      service_cap = rewrite_cap;
+      threshold   = rewrite_threshold;
+    end
+    rewrite_request = 1'b0;
     if (enter_request) begin
       async_on = 1'b1;
       link_bus.active = 1'b1;
@@ -766,9 +783,10 @@ module tb_rz_async_engine;
       expect_release[i]  = 1'b0;
       expect_cap[i]      = 1'b0;
     end
-    async_on      = 1'b0;
-    enter_request = 1'b0;
-    leave_request = 1'b0;
+    async_on        = 1'b0;
+    enter_request   = 1'b0;
+    leave_request   = 1'b0;
+    rewrite_request = 1'b0;
     model_reset();
   endtask
 
@@ -777,6 +795,7 @@ module tb_rz_async_engine;
     rst_ni = 1'b0;
     cfg_bus.slot_start = 1'b0;
     cfg_bus.slot_count = '0;
+    cfg_bus.frame_start = 1'b0;
     link_bus.active = 1'b0;
     link_bus.load_locks = 1'b0;
     clear_world();
@@ -793,6 +812,7 @@ module tb_rz_async_engine;
     stat_same_locks      = 0;
     stat_releases        = 0;
     stat_caps            = 0;
+    stat_lowered_caps    = 0;
     stat_reserves        = 0;
     stat_switch_count    = 0;
     stat_switch_release  = 0;
@@ -814,6 +834,7 @@ module tb_rz_async_engine;
     busy_max    = busy_slots;
     traffic_on  = 1'b0;
     p_mode      = 0;
+    p_rewrite   = 0;
     slot_index  = 0;
     clear_stats();
     apply_reset(4);
@@ -828,6 +849,12 @@ module tb_rz_async_engine;
   task automatic preset_connection(input int i, input int o);
     conn_valid[i]  = 1'b1;
     conn_output[i] = o;
+  endtask
+
+  task automatic rewrite_registers(input int cap, input int new_threshold);
+    rewrite_request   = 1'b1;
+    rewrite_cap       = cap;
+    rewrite_threshold = new_threshold;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1167,6 +1194,100 @@ module tb_rz_async_engine;
     expect_locked(2, 3);
   endtask
 
+  // Inputs 0, 2 and 3 hold locks of 5 grants when SERVICE_CAP drops to 3.
+  // Input 0 expires at the next check, input 2 empties in the same check and
+  // expires not, input 3 is busy and expires at its first check after that,
+  // and input 1, locked later, runs on to the new cap.
+  task automatic case_cap_lowered_under_lock();
+    start_case("cap_lowered_under_lock", 0, 64, 2);
+    for (int i = 0; i < 4; i++) preset_connection(i, i);
+    set_voq(0, 0, 20, 1'b0);
+    set_voq(2, 2, 6, 1'b0);
+    set_voq(3, 3, 20, 1'b0);
+    enter_request = 1'b1;
+    run_slot();
+    expect_events(1, 1, 0);
+    expect_idle(1);
+    run_slot();
+    run_slot();
+
+    set_voq(1, 1, 20, 1'b0);
+    run_slot();
+    expect_no_change(1);
+    expect_locked(1, 1);
+    run_slot();
+    for (int i = 0; i < 4; i++) begin
+      check(int'(dut.grant_count_q[i]) == ((i == 1) ? 1 : 5), $sformatf(
+            "input %0d grant count %0d before the cap change", i, dut.grant_count_q[i]));
+    end
+
+    // Cap written below the running counts
+    rewrite_registers(3, 0);
+    busy_in[3] = 2;
+    run_slot();
+    expect_events(0, 1, 1);
+    expect_events(1, 0, 0);
+    expect_events(2, 1, 0);
+    expect_events(3, 0, 0);
+    expect_locked(0, 0);
+    check(int'(dut.grant_count_q[0]) == 0, "input 0 not relocked with a new count");
+    expect_locked(1, 1);
+    check(int'(dut.grant_count_q[1]) == 2, "input 1 grant count not 2");
+    expect_idle(2);
+    expect_locked(3, 3);
+
+    run_slot();
+    check(busy_in[3] == 0 && granted_s[3], "input 3 still busy");
+    expect_events(0, 0, 0);
+    expect_events(1, 1, 1);
+    expect_events(3, 1, 1);
+    check(stat_lowered_caps == 2, $sformatf(
+          "%0d releases under a lowered cap, expected 2", stat_lowered_caps));
+
+    // A raised cap leaves the new lock of input 0 running
+    rewrite_registers(64, 0);
+    repeat (4) run_slot();
+    expect_locked(0, 0);
+    check(int'(dut.grant_count_q[0]) == 5, "input 0 grant count not 5 under the raised cap");
+  endtask
+
+  // THRESHOLD raised under a lock starts an early search at the next check,
+  // lowered again it leaves the reservation running, and a cap lowered below
+  // the grant count turns the release into a switch with a cap expiry.
+  task automatic case_threshold_rewrite();
+    start_case("threshold_rewrite", 0, 64, 2);
+    preset_connection(0, 1);
+    set_voq(0, 1, 10, 1'b0);
+    set_voq(0, 2, 4, 1'b0);
+    enter_request = 1'b1;
+    run_slot();
+    run_slot();
+    expect_locked(0, 1);
+    expect_not_reserved(0);
+
+    rewrite_registers(64, 12);
+    run_slot();
+    expect_reserved(0, 2, 7);
+    expect_no_change(0);
+
+    rewrite_registers(64, 0);
+    run_slot();
+    expect_reserved(0, 2, 6);
+    expect_events(0, 0, 0);
+    check(int'(dut.grant_count_q[0]) == 4, "input 0 grant count not 4");
+
+    rewrite_registers(2, 0);
+    run_slot();
+    expect_events(0, 1, 1);
+    expect_connect_to(0, 2);
+    expect_locked(0, 2);
+    expect_not_reserved(0);
+    expect_input_pointer(0, 2);
+    expect_output_pointer(2, 0);
+    expect_output_pointer(1, 1);
+    check(stat_lowered_caps == 1, "switch not counted as a lowered-cap expiry");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random tests
   // ---------------------------------------------------------------------------
@@ -1189,7 +1310,7 @@ module tb_rz_async_engine;
   task automatic random_test(input string name, input int slots, input int test_threshold,
                              input int test_cap, input int test_busy_max, input int arrival,
                              input int burst, input int discard, input int urgent,
-                             input int mode_toggle, input bit reset_midway);
+                             input int mode_toggle, input bit reset_midway, input int rewrite);
     int run_slots;
     if (test_select != "all" && test_select != "random" && test_select != name) return;
     start_case(name, test_threshold, test_cap, 1);
@@ -1203,6 +1324,7 @@ module tb_rz_async_engine;
     p_urgent      = urgent;
     p_serve_cycle = arrival / 4;
     p_mode        = mode_toggle;
+    p_rewrite     = rewrite;
     run_slots     = max2(50, slots * run_percent / 100);
 
     random_map();
@@ -1224,6 +1346,9 @@ module tb_rz_async_engine;
         if (async_on) leave_request = 1'b1;
         else enter_request = 1'b1;
       end
+      if (p_rewrite > 0 && chance(p_rewrite)) begin
+        rewrite_registers(rand_range(1, test_cap), rand_range(0, test_threshold));
+      end
       run_slot();
     end
 
@@ -1231,6 +1356,10 @@ module tb_rz_async_engine;
         "  %-22s N=%0d seed=%s slots=%0d locks=%0d same=%0d releases=%0d caps=%0d reserves=%0d",
         name, N, (seed_select != "") ? {seed_select, "/", name} : name, stat_slots, stat_locks,
         stat_same_locks, stat_releases, stat_caps, stat_reserves);
+    if (rewrite > 0) begin
+      $display("  %-22s releases under a lowered cap=%0d", "", stat_lowered_caps);
+      check(stat_lowered_caps > 0, "no lock was released under a lowered cap");
+    end
     $display("  %-22s switches count/release/busy=%0d/%0d/%0d refusals=%0d urgent=%0d busy=%0d",
              "", stat_switch_count, stat_switch_release, stat_switch_busy, stat_refusals,
              stat_urgent_refusals, stat_busy_skips);
@@ -1280,18 +1409,27 @@ module tb_rz_async_engine;
       case_busy_exclusion();
       case_guard_discard();
       case_mode_exit_entry();
+    end
+    if (test_select inside {"all", "directed", "cap_lowered_under_lock"}) begin
+      case_cap_lowered_under_lock();
+    end
+    if (test_select inside {"all", "directed", "threshold_rewrite"}) begin
+      case_threshold_rewrite();
+    end
+    if (test_select inside {"all", "directed", "cap_lowered_under_lock", "threshold_rewrite"}) begin
       $display("  directed cases passed");
     end
 
     // Random tests, each seeded by its name, or by SEED/name when +SEED is given
     // verilog_format: off
-    //          name                   slots thr cap busy arrival burst discard urgent mode reset
-    random_test("light_load",          2000, 0,  64, 3,   20,     4,    20,     0,     0,   1'b0);
-    random_test("heavy_load",          2000, 0,  16, 6,   120,    8,    10,     0,     0,   1'b0);
-    random_test("urgent_mix",          2000, 0,  8,  4,   80,     4,    30,     60,    0,   1'b0);
-    random_test("early_search_storm",  2000, 6,  12, 4,   90,     6,    40,     20,    0,   1'b0);
-    random_test("tight_cap_mode_flip", 1500, 2,  2,  2,   60,     3,    20,     30,    20,  1'b0);
-    random_test("reset_mid_traffic",   1000, 3,  5,  5,   70,     5,    30,     30,    0,   1'b1);
+    //          name                   slots thr cap busy arrival burst discard urgent mode reset rewrite
+    random_test("light_load",          2000, 0,  64, 3,   20,     4,    20,     0,     0,   1'b0, 0);
+    random_test("heavy_load",          2000, 0,  16, 6,   120,    8,    10,     0,     0,   1'b0, 0);
+    random_test("urgent_mix",          2000, 0,  8,  4,   80,     4,    30,     60,    0,   1'b0, 0);
+    random_test("early_search_storm",  2000, 6,  12, 4,   90,     6,    40,     20,    0,   1'b0, 0);
+    random_test("tight_cap_mode_flip", 1500, 2,  2,  2,   60,     3,    20,     30,    20,  1'b0, 0);
+    random_test("reset_mid_traffic",   1000, 3,  5,  5,   70,     5,    30,     30,    0,   1'b1, 0);
+    random_test("register_rewrite",    2000, 8,  12, 4,   90,     6,    30,     20,    0,   1'b0, 100);
     // verilog_format: on
 
     check(total_rounds > 0, $sformatf("no test matches +TEST=%s", test_select));
