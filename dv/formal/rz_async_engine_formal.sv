@@ -172,9 +172,12 @@ module rz_async_engine_formal
         assume (cycle == CYCLE_W'(1));
       end
 
-      // A constant legal configuration (sections 11.3 and 14.1)
+      // SERVICE_CAP is legal (section 11.3). A new shadow set becomes active
+      // in the cycle after a boundary, or at any time while the scheduler is
+      // disabled (section 11.2). Changes are left free whenever asynchronous
+      // mode is off.
       assume (cfg_i.service_cap >= CFG_W'(1));
-      if (!first_q) begin
+      if (!first_q && active_i && (cycle != CYCLE_W'(1))) begin
         assume (cfg_i.service_cap == cfg_q.service_cap);
         assume (cfg_i.threshold == cfg_q.threshold);
       end
@@ -200,31 +203,44 @@ module rz_async_engine_formal
   // Lock service
   // ---------------------------------------------------------------------------
   // Grants of the current lock are counted here from the serve results. A lock
-  // starts when the input locks or switches to a new output. An empty check
-  // is a serve result that leaves a locked, unbusy input's VOQ empty.
+  // starts when the input locks or switches to a new output. A check is a
+  // serve result for a locked, unbusy input. An empty check leaves its VOQ
+  // empty, and a cap check leaves it nonempty with the grants at or above
+  // SERVICE_CAP.
   logic [N_PORTS-1:0]             locked_q;
   logic [N_PORTS-1:0][PORT_W-1:0] lock_output_q;
   logic [N_PORTS-1:0]             lock_started;
   logic [N_PORTS-1:0][   CFG_W:0] grants_q;
   logic [N_PORTS-1:0][   CFG_W:0] grants;
+  logic [N_PORTS-1:0][   CFG_W:0] checked_grants;
+  logic [N_PORTS-1:0]             checked;
   logic [N_PORTS-1:0]             empty_check;
   logic [N_PORTS-1:0]             empty_check_q;
+  logic [N_PORTS-1:0]             cap_check_q;
+  logic [N_PORTS-1:0]             lowered_check_q;
+  logic [N_PORTS-1:0][ CFG_W-1:0] lock_cap_q;
 
   always_comb begin
     for (int i = 0; i < N_PORTS; i++) begin
       lock_started[i] = locked[i] && (!locked_q[i] || (u_dut.lock_output_q[i] != lock_output_q[i]));
       grants[i] = lock_started[i] ? '0 : grants_q[i];
-      empty_check[i]  = done_i && active_i && active_q && locked[i] && !in_busy_i[i] &&
-                        (occupancy_i[i] == '0);
+      checked_grants[i] = grants[i] + (CFG_W + 1)'(granted_i[i]);
+      checked[i] = done_i && active_i && active_q && locked[i] && !in_busy_i[i];
+      empty_check[i] = checked[i] && (occupancy_i[i] == '0);
     end
   end
 
+  // A lock is held to the SERVICE_CAP of its latest check, or of its start
+  // before the first one. An idle input follows the active value.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      locked_q      <= '0;
-      lock_output_q <= '0;
-      grants_q      <= '0;
-      empty_check_q <= '0;
+      locked_q        <= '0;
+      lock_output_q   <= '0;
+      grants_q        <= '0;
+      empty_check_q   <= '0;
+      cap_check_q     <= '0;
+      lowered_check_q <= '0;
+      lock_cap_q      <= {N_PORTS{CFG_RESET.service_cap}};
     end else begin
       locked_q      <= locked;
       lock_output_q <= u_dut.lock_output_q;
@@ -234,6 +250,13 @@ module rz_async_engine_formal
           grants_q[i] <= grants[i] + 1'b1;
         end else begin
           grants_q[i] <= grants[i];
+        end
+        cap_check_q[i] <= checked[i] && (occupancy_i[i] != '0) &&
+                          (checked_grants[i] >= {1'b0, cfg_i.service_cap});
+        lowered_check_q[i] <= checked[i] && (occupancy_i[i] != '0) &&
+                              (grants[i] >= {1'b0, cfg_i.service_cap});
+        if (!locked[i] || lock_started[i] || checked[i]) begin
+          lock_cap_q[i] <= cfg_i.service_cap;
         end
       end
     end
@@ -350,9 +373,19 @@ module rz_async_engine_formal
 `ifdef CHECK_PROGRESS
   for (genvar i = 0; i < N_PORTS; i++) begin : g_progress
     always_comb begin
+      if (rst_ni && !first_q) begin
+        a_lock_cap_legal : assert (lock_cap_q[i] != '0);
+      end
       if (rst_ni && !first_q && locked[i]) begin
         a_count_matches : assert ({1'b0, u_dut.grant_count_q[i]} == grants[i]);
-        a_cap_release : assert (grants[i] < {1'b0, cfg_i.service_cap});
+        a_cap_bound : assert (grants[i] < {1'b0, lock_cap_q[i]});
+      end
+      if (rst_ni && !first_q && cap_check_q[i]) begin
+        a_cap_release : assert (event_bus.release_lock[i] && event_bus.cap_expiry[i]);
+        a_cap_ended : assert (!locked[i] || lock_started[i]);
+      end
+      if (rst_ni && !first_q && event_bus.cap_expiry[i]) begin
+        a_cap_expiry_cause : assert (cap_check_q[i]);
       end
       if (rst_ni && !first_q && empty_check_q[i]) begin
         a_empty_release : assert (event_bus.release_lock[i]);
@@ -369,6 +402,7 @@ module rz_async_engine_formal
       c_connect : cover (link_bus.connect_valid && (link_bus.connect != '0));
       c_switch : cover (link_bus.connect_valid && (u_dut.switch_q != '0));
       c_cap_expiry : cover (event_bus.cap_expiry != '0);
+      c_lowered_cap_release : cover ((event_bus.cap_expiry & lowered_check_q) != '0);
       c_empty_check : cover (empty_check_q != '0);
     end
   end

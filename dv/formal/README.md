@@ -55,7 +55,7 @@ induction length in cycles.
 | voq_grant.sby | | rz_voq_state | A grant in cycle S + 1 is given exactly when the served VOQ holds a cell after the discards of cycle S | 3 | yices |
 | flag_deadline.sby | shortest, short, long | rz_voq_state | A flag whose condition began at the boundary of a slot is set within its window of section 5.4, D_FLAG lengthened by D_SNAP for every counted greedy snapshot after the first, with SLOT_LEN = 16, m = 5 and K = 6, 8 and 12. At most E + 1 snapshots are counted (section 14.1), and the sweep reaches the VOQ within N + 1 cycles without a wait | 24 | yices |
 | seq_guard.sby | | rz_reconfig_seq | A port named in a command is busy and unserved from the presentation until max(1, L - 1) boundaries after the acceptance, and was not served in the slot before the acceptance | 4 | bitwuzla |
-| progress.sby | async | rz_async_engine | A lock is released after at most SERVICE_CAP grants, and a locked, unbusy input whose VOQ is empty after the serve is released in that slot and takes part in its round, or switches to its reservation | 12 | yices |
+| progress.sby | async | rz_async_engine | A lock stays below the SERVICE_CAP of its latest check and is released after at most SERVICE_CAP grants. A check that finds the grants at or above SERVICE_CAP, including a SERVICE_CAP lowered below them, and the VOQ nonempty ends the lock with a release and a cap expiry, and no other check counts a cap expiry. A locked, unbusy input whose VOQ is empty after the serve is released in that slot and takes part in its round, or switches to its reservation | 12 | yices |
 | progress.sby | seq | rz_reconfig_seq | A port whose command was acknowledged in time, and which did not change again, leaves the busy state at the boundary max(1, L - 1) boundaries after the acceptance | 4 | bitwuzla |
 | sorter_order.sby | | rz_weight_sorter | In every cycle each list names every output exactly once and is in key order, greatest first and equal keys by the lower output index. The first frozen list carries the keys of the cycle before, and frozen lists stay fixed, with rank their inverse, until the release | 2 | bitwuzla |
 | registers.sby | apply | rz_regs | The active set changes only when a legal shadow set is applied, from the cycle after a frame boundary or two cycles after a shadow write whose next cycle has the active ENABLE at 0, as after a write in the boundary cycle that clears ENABLE. The CFG error is raised at the first failing check after each shadow write and at no other check | 2 | bitwuzla |
@@ -79,7 +79,9 @@ counters task.
 The cover runs in reach.sby show that the antecedents of these properties
 occur. Each harness has its own task, and every cover must be reached from
 reset within the depth of the task. The cover runs use smtbmc yices, except
-reach.sorter, which uses smtbmc bitwuzla. The flag task reaches a flag set by
+reach.sorter, which uses smtbmc bitwuzla. The async task reaches a cap expiry
+at a check that finds the grants of a lock already at or above a lowered
+SERVICE_CAP. The flag task reaches a flag set by
 the sweep, a wait for the backlog and a snapshot inside an open window at
 K = 6.
 A window with two counted snapshots needs more than 110 cycles from reset and
@@ -101,7 +103,7 @@ numbers refer to the Interface Specification.
 | rz_async_engine_formal | Serve results come only in cycle B + 2, and grants only for connected, unbusy inputs | 3.2, 6 |
 | rz_async_engine_formal | The map is a partial permutation, and the map and busy ports change only at boundaries | 10.1 |
 | rz_async_engine_formal | Asynchronous mode starts and stops in the cycle after a boundary, and locks load as it starts | 3.1, 9.1, 11.2 |
-| rz_async_engine_formal | SERVICE_CAP and THRESHOLD are constant, with SERVICE_CAP of at least 1 | 11.3, 14.1 |
+| rz_async_engine_formal | SERVICE_CAP is at least 1. SERVICE_CAP and THRESHOLD change only in the cycle after a boundary, or at any time while asynchronous mode is off | 11.2, 11.3 |
 | rz_voq_state_formal | None beyond reset. Reports, serves, the hold and the configuration are free, with no bound on counts | |
 | rz_voq_flag_formal | Greedy mode, enabled, with fixed SLOT_LEN, K and m and the first frame at the first boundary. Reset only in the first cycle | 3.1, 7.1, 11.3 |
 | rz_voq_flag_formal | Only input 0 is driven. The rows share no state, so the proof holds for every input | |
@@ -117,6 +119,9 @@ numbers refer to the Interface Specification.
 | rz_regs_formal | An APB access phase follows a setup phase, so writes complete at most every second cycle | 11.1 |
 | rz_regs_formal | Frame boundaries occur only while the active ENABLE is 1 | 3.1 |
 | rz_regs_formal | Command handshakes and valid acknowledgments reach the event interface one cycle later, through a harness register that stands for the event register of rz_fabric_ctrl | |
+
+The async engine harness has no frames, so SERVICE_CAP and THRESHOLD may
+change after every slot boundary, which includes every frame boundary.
 
 The matcher latency rule of section 11.3 is not assumed, because matchings may
 arrive at any time in the sequencer harness. The cover run of the sequencer
