@@ -234,14 +234,9 @@ module rz_reconfig_seq_checker
   port_bits_t                                     last_slot;
   port_bits_t                                     slot_q;
   port_bits_t                                     last_slot_q;
-  logic       [      1:0][N_PORTS-1:0][CFG_W-1:0] left_q;
-  port_bits_t                                     steady_q;
-
-  logic       [CFG_W-1:0]                         guard_len_q;
-
-  always_ff @(posedge clk_i) begin
-    guard_len_q <= cfg.cfg.guard_len;
-  end
+  logic       [      1:0][N_PORTS-1:0][CFG_W-1:0] passed_q;
+  port_bits_t                                     in_guard_q;
+  port_bits_t                                     guard_met;
 
   assign guard = (cfg.cfg.guard_len > CFG_W'(2)) ? cfg.cfg.guard_len - 1'b1 : CFG_W'(1);
   assign accept = fab_cmd_valid_o && fab_cmd_ready_i;
@@ -263,13 +258,25 @@ module rz_reconfig_seq_checker
     last_slot = slot_start_o ? slot_q : last_slot_q;
   end
 
+  // A guard ends at the first boundary whose count since the acceptance
+  // reaches max(1, L - 1) for the L active in that cycle, so a new L also
+  // governs guards in progress.
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < N_PORTS; p++) begin
+        guard_met[side][p] = slot_start_o &&
+                             ((CFG_W + 1)'(passed_q[side][p]) + 1'b1 >= (CFG_W + 1)'(guard));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cmd_hold_q  <= 1'b0;
       slot_q      <= '0;
       last_slot_q <= '0;
-      left_q      <= '0;
-      steady_q    <= '0;
+      passed_q    <= '0;
+      in_guard_q  <= '0;
     end else begin
       cmd_hold_q  <= fab_cmd_valid_o && !fab_cmd_ready_i;
       slot_q      <= this_slot;
@@ -277,14 +284,14 @@ module rz_reconfig_seq_checker
       for (int side = 0; side < 2; side++) begin
         for (int p = 0; p < N_PORTS; p++) begin
           if (accept && mask[side][p]) begin
-            left_q[side][p]   <= guard;
-            steady_q[side][p] <= 1'b1;
+            passed_q[side][p]   <= '0;
+            in_guard_q[side][p] <= 1'b1;
           end else begin
-            if (slot_start_o && (left_q[side][p] != '0)) begin
-              left_q[side][p] <= left_q[side][p] - 1'b1;
+            if (slot_start_o && (passed_q[side][p] != '1)) begin
+              passed_q[side][p] <= passed_q[side][p] + 1'b1;
             end
-            if (cfg.cfg.guard_len != guard_len_q) begin
-              steady_q[side][p] <= 1'b0;
+            if (guard_met[side][p]) begin
+              in_guard_q[side][p] <= 1'b0;
             end
           end
         end
@@ -414,20 +421,18 @@ module rz_reconfig_seq_checker
     end
   end
 
-  // Own command outstanding, acknowledged in time, unchanged since presentation
+  // Own command outstanding, acknowledged, unchanged since presentation
   logic       [1:0][N_PORTS-1:0][TAG_W-1:0] tag_q;
   port_bits_t                               own_q;
   port_bits_t                               waiting_clean_q;
-  port_bits_t                               in_time_q;
+  port_bits_t                               acked_q;
   port_bits_t                               clean_q;
   port_bits_t                               exit_due_q;
-  port_bits_t                               guard_end;
   port_bits_t                               retired;
 
   always_comb begin
     for (int side = 0; side < 2; side++) begin
       for (int p = 0; p < N_PORTS; p++) begin
-        guard_end[side][p] = slot_start_o && (left_q[side][p] == CFG_W'(1));
         retired[side][p]   = resend_boundary || (ack_valid &&
                              (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance));
       end
@@ -439,13 +444,13 @@ module rz_reconfig_seq_checker
       tag_q           <= '0;
       own_q           <= '0;
       waiting_clean_q <= '0;
-      in_time_q       <= '0;
+      acked_q         <= '0;
       clean_q         <= '0;
       exit_due_q      <= '0;
     end else begin
       for (int side = 0; side < 2; side++) begin
         for (int p = 0; p < N_PORTS; p++) begin
-          exit_due_q[side][p] <= guard_end[side][p] && in_time_q[side][p] && clean_q[side][p] &&
+          exit_due_q[side][p] <= guard_met[side][p] && acked_q[side][p] && clean_q[side][p] &&
                                  !moved[side][p];
           if (presented && mask[side][p]) begin
             waiting_clean_q[side][p] <= !moved[side][p];
@@ -455,15 +460,14 @@ module rz_reconfig_seq_checker
           if (accept && mask[side][p]) begin
             tag_q[side][p]     <= fab_cmd_tag_o;
             own_q[side][p]     <= 1'b1;
-            in_time_q[side][p] <= 1'b0;
+            acked_q[side][p]   <= 1'b0;
             clean_q[side][p]   <= (presented || waiting_clean_q[side][p]) && !moved[side][p];
           end else begin
             if (own_q[side][p] && retired[side][p]) begin
               own_q[side][p] <= 1'b0;
             end
-            if (own_q[side][p] && ack_valid && (fab_ack_tag_i == tag_q[side][p]) &&
-                (left_q[side][p] != '0) && !guard_end[side][p]) begin
-              in_time_q[side][p] <= 1'b1;
+            if (own_q[side][p] && ack_valid && (fab_ack_tag_i == tag_q[side][p])) begin
+              acked_q[side][p] <= 1'b1;
             end
             if (moved[side][p]) begin
               clean_q[side][p] <= 1'b0;
@@ -474,23 +478,21 @@ module rz_reconfig_seq_checker
     end
   end
 
-  // The guard and exit checks hold while GUARD_LEN stays as it was at the
-  // acceptance, as in the formal harness.
   for (genvar side = 0; side < 2; side++) begin : g_guard
     for (genvar p = 0; p < N_PORTS; p++) begin : g_port
       a_busy_presented :
       assert property (mask[side][p] |-> busy[side][p] && !serve_now[side][p]);
 
       a_busy_in_guard :
-      assert property (left_q[side][p] != '0 && steady_q[side][p]
-                       |-> busy[side][p] && !serve_now[side][p]);
+      assert property (in_guard_q[side][p] |-> busy[side][p] && !serve_now[side][p]);
 
       a_quiet_before_accept :
       assert property (accept && mask[side][p] |-> !last_slot[side][p] && !this_slot[side][p]);
 
+      // An acknowledged, unchanged port leaves at every boundary that meets
+      // its guard, late acknowledgments included
       a_busy_exit :
-      assert property (exit_due_q[side][p] && steady_q[side][p]
-                       |-> !busy[side][p] || moved[side][p]);
+      assert property (exit_due_q[side][p] |-> !busy[side][p] || moved[side][p]);
     end
   end
 
@@ -500,6 +502,7 @@ module rz_reconfig_seq_checker
   rz_mode_e             mode_q;
   logic                 enable_q;
   logic     [CFG_W-1:0] frame_len_q;
+  logic     [CFG_W-1:0] guard_len_q;
   logic                 partial_command;
 
   always_ff @(posedge clk_i) begin
@@ -507,10 +510,12 @@ module rz_reconfig_seq_checker
       mode_q      <= MODE_GREEDY;
       enable_q    <= 1'b0;
       frame_len_q <= '0;
+      guard_len_q <= '0;
     end else begin
       mode_q      <= cfg.cfg.mode;
       enable_q    <= cfg.cfg.enable;
       frame_len_q <= cfg.cfg.frame_len;
+      guard_len_q <= cfg.cfg.guard_len;
     end
   end
 

@@ -54,6 +54,7 @@ package rz_seq_model_pkg;
   class rz_command;
     int     tag;
     int     accept_boundary;
+    int     accept_guard;
     bit     acked;
     longint ack_cycle;
     bit     skipped;
@@ -123,6 +124,8 @@ package rz_seq_model_pkg;
     int                      seen_merges;
     int                      seen_full_window;
     int                      seen_leaves;
+    int                      seen_guard_shortened;
+    int                      seen_guard_lengthened;
     int                      seen_start_commands;
     int                      seen_stuck_ports;
     int                      seen_held_pending;
@@ -397,6 +400,8 @@ package rz_seq_model_pkg;
           if (in_busy[p] && !in_pending[p] && !(cmd_waiting && cmd_in_mask[p]) && may_leave(
                   in_command[p]
               )) begin
+            if (guard_boundaries() < in_command[p].accept_guard) seen_guard_shortened++;
+            if (guard_boundaries() > in_command[p].accept_guard) seen_guard_lengthened++;
             in_busy[p]    = 1'b0;
             in_command[p] = null;
             seen_leaves++;
@@ -564,6 +569,7 @@ package rz_seq_model_pkg;
         command                 = new();
         command.tag             = cmd_tag;
         command.accept_boundary = boundaries;
+        command.accept_guard    = guard_boundaries();
         for (int p = 0; p < N_PORTS; p++) begin
           if (cmd_in_mask[p]) in_command[p] = command;
           if (cmd_out_mask[p]) out_command[p] = command;

@@ -844,6 +844,26 @@ module tb_rz_reconfig_seq;
     cycles(3000);
   endtask
 
+  // Short frames, so that GUARD_LEN, K and SLOT_LEN change at frame
+  // boundaries while guards run and acknowledgments are on their way
+  task automatic guard_rewrites();
+    rz_cfg_t value;
+    start_scenario("guard_rewrites", 2);
+    stall_percent    = 10;
+    ack_late_percent = 15;
+    connect_percent  = 80;
+    value            = frame_cfg(MODE_ASYNC, 16, 6, 5, 2, 16);
+    write_cfg(value);
+    for (int round = 0; round < 120; round++) begin
+      cycles(int'(scene_rng.range(30, 300)));
+      value.frame_len = CFG_W'(scene_rng.range(3, 12));
+      value.guard_len = CFG_W'(scene_rng.range(1, int'(value.frame_len) - 1));
+      value.slot_len  = CFG_W'(scene_rng.range(16, 24));
+      write_cfg(value);
+    end
+    cycles(3000);
+  endtask
+
   task automatic resend_flood();
     rz_cfg_t value;
     start_scenario("resend_flood", 2);
@@ -956,6 +976,7 @@ module tb_rz_reconfig_seq;
         fabric_faults();
         resend_in_stall();
         modes_and_rewrites();
+        guard_rewrites();
         resend_flood();
         reset_in_traffic();
         resend_corners();
@@ -966,6 +987,7 @@ module tb_rz_reconfig_seq;
       "fabric_faults":      fabric_faults();
       "resend_in_stall":    resend_in_stall();
       "modes_and_rewrites": modes_and_rewrites();
+      "guard_rewrites":     guard_rewrites();
       "resend_flood":       resend_flood();
       "reset_in_traffic":   reset_in_traffic();
       "resend_corners":     resend_corners();
@@ -1003,6 +1025,8 @@ module tb_rz_reconfig_seq;
                model.seen_full_window);
     end
     report("busy leaves", model.seen_leaves);
+    report("leaves on a lowered guard", model.seen_guard_shortened);
+    report("leaves on a raised guard", model.seen_guard_lengthened);
     report("start commands", model.seen_start_commands);
     report("stuck skipped ports", model.seen_stuck_ports);
     report("leaves held by pending", model.seen_held_pending);
