@@ -156,11 +156,14 @@ module rz_reconfig_seq_formal
   // Sections refer to the Interface Specification.
   localparam logic [CFG_W-1:0] CONNECT_CYCLE = CFG_W'(8);
 
-  // Cover traces use a short frame and timeout so that they fit the depth
+  // Cover traces use short slots, frames and timeouts so that they fit the
+  // depth and time limit
 `ifdef CHECK_REACH
+  localparam logic [CFG_W-1:0] SLOT_MAX = CFG_W'(MIN_SLOT_LEN + 1);
   localparam logic [CFG_W-1:0] K_MAX = CFG_W'(4);
   localparam logic [CFG_W-1:0] ACK_MAX = CFG_W'(3);
 `else
+  localparam logic [CFG_W-1:0] SLOT_MAX = '1;
   localparam logic [CFG_W-1:0] K_MAX = '1;
   localparam logic [CFG_W-1:0] ACK_MAX = '1;
 `endif
@@ -175,28 +178,19 @@ module rz_reconfig_seq_formal
 
   always_comb begin
     if (rst_ni) begin
-      // A legal configuration, constant apart from ENABLE and MODE (section
-      // 11.3). The matcher latency rule is left out because results arrive
-      // here at any time.
-      assume (cfg_i.slot_len >= CFG_W'(MIN_SLOT_LEN));
+      // A legal configuration (section 11.3). The matcher latency rule is
+      // left out because results arrive here at any time.
+      assume ((cfg_i.slot_len >= CFG_W'(MIN_SLOT_LEN)) && (cfg_i.slot_len <= SLOT_MAX));
       assume ((cfg_i.frame_len >= CFG_W'(2)) && (cfg_i.frame_len <= K_MAX));
       assume ((cfg_i.guard_len >= CFG_W'(1)) && (cfg_i.guard_len < cfg_i.frame_len));
       assume ((cfg_i.lookahead >= CFG_W'(1)) && (cfg_i.lookahead < cfg_i.frame_len));
       assume ((cfg_i.ack_timeout >= CFG_W'(1)) && (cfg_i.ack_timeout <= ACK_MAX));
       assume (cfg_i.mode <= MODE_ASYNC);
-      if (!first_q) begin
-        assume (cfg_i.slot_len == cfg_q.slot_len);
-        assume (cfg_i.frame_len == cfg_q.frame_len);
-        assume (cfg_i.guard_len == cfg_q.guard_len);
-        assume (cfg_i.lookahead == cfg_q.lookahead);
-        assume (cfg_i.ack_timeout == cfg_q.ack_timeout);
-      end
 
-      // ENABLE and MODE change in the cycle after a frame boundary, or at any
+      // The active set changes in the cycle after a frame boundary, or at any
       // time while the scheduler is disabled (section 11.2)
       if (!first_q && !frame_start_q && cfg_q.enable) begin
-        assume (cfg_i.enable == cfg_q.enable);
-        assume (cfg_i.mode == cfg_q.mode);
+        assume (cfg_i == cfg_q);
       end
 
       // Matchings and connect sets are partial permutations (sections 7.3,
@@ -218,10 +212,13 @@ module rz_reconfig_seq_formal
   // Port bookkeeping
   // ---------------------------------------------------------------------------
   // Side 0 holds the inputs and side 1 the outputs. Every port of an accepted
-  // command counts max(1, L - 1) boundaries from the acceptance (section
-  // 10.1). Serves are recorded for the current slot and the slot before it.
+  // command counts the boundaries after its acceptance, and its guard ends at
+  // the first boundary whose count reaches max(1, L - 1) for the L active in
+  // that cycle (section 10.1). Serves are recorded for the current slot and
+  // the slot before it.
   localparam int SIDES = 2;
   localparam int COUNT_W = TAG_W + 1;
+  localparam int WIDE_W = CFG_W + 1;
 
   `define IN_TRACK u_dut.u_fabric_ctrl.u_in_busy
   `define OUT_TRACK u_dut.u_fabric_ctrl.u_out_busy
@@ -239,7 +236,9 @@ module rz_reconfig_seq_formal
   port_bits_t                                     last_slot;
   port_bits_t                                     slot_q;
   port_bits_t                                     last_slot_q;
-  logic       [SIDES-1:0][N_PORTS-1:0][CFG_W-1:0] left_q;
+  logic       [SIDES-1:0][N_PORTS-1:0][CFG_W-1:0] passed_q;
+  port_bits_t                                     in_guard_q;
+  port_bits_t                                     guard_met;
 
   // Tracker state of the unit, by side
   port_bits_t                                     track_busy;
@@ -272,6 +271,11 @@ module rz_reconfig_seq_formal
     end
     this_slot = (slot_start ? '0 : slot_q) | serve;
     last_slot = slot_start ? slot_q : last_slot_q;
+    for (int side = 0; side < SIDES; side++) begin
+      for (int p = 0; p < N_PORTS; p++) begin
+        guard_met[side][p] = slot_start && (WIDE_W'(passed_q[side][p]) + 1'b1 >= WIDE_W'(guard));
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -279,7 +283,8 @@ module rz_reconfig_seq_formal
       cmd_hold_q  <= 1'b0;
       slot_q      <= '0;
       last_slot_q <= '0;
-      left_q      <= '0;
+      passed_q    <= '0;
+      in_guard_q  <= '0;
     end else begin
       cmd_hold_q  <= cmd_valid && !fab_cmd_ready_i;
       slot_q      <= this_slot;
@@ -287,9 +292,15 @@ module rz_reconfig_seq_formal
       for (int side = 0; side < SIDES; side++) begin
         for (int p = 0; p < N_PORTS; p++) begin
           if (accept && mask[side][p]) begin
-            left_q[side][p] <= guard;
-          end else if (slot_start && (left_q[side][p] != '0)) begin
-            left_q[side][p] <= left_q[side][p] - 1'b1;
+            passed_q[side][p]   <= '0;
+            in_guard_q[side][p] <= 1'b1;
+          end else begin
+            if (slot_start && (passed_q[side][p] != '1)) begin
+              passed_q[side][p] <= passed_q[side][p] + 1'b1;
+            end
+            if (guard_met[side][p]) begin
+              in_guard_q[side][p] <= 1'b0;
+            end
           end
         end
       end
@@ -389,27 +400,27 @@ module rz_reconfig_seq_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Acknowledgment in time and unchanged ports
+  // Acknowledged and unchanged ports
   // ---------------------------------------------------------------------------
   // A port's command carries its changes up to the presentation and stays
-  // outstanding until an acknowledgment retires it. The acknowledgment is in
-  // time when it names the command before the last guard boundary (section
-  // 10.1).
+  // outstanding until an acknowledgment retires it. Once its own command is
+  // acknowledged, the port leaves at the first later boundary whose count
+  // reaches max(1, L - 1), in time or late (section 10.1).
   logic       [SIDES-1:0][N_PORTS-1:0][TAG_W-1:0] tag_q;
   port_bits_t                                     own_q;
   port_bits_t                                     waiting_clean_q;
-  port_bits_t                                     in_time_q;
+  port_bits_t                                     acked_q;
   port_bits_t                                     clean_q;
   port_bits_t                                     exit_due_q;
-  port_bits_t                                     guard_end;
+  port_bits_t                                     own_ack;
   port_bits_t                                     retired;
 
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
       for (int p = 0; p < N_PORTS; p++) begin
-        guard_end[side][p] = slot_start && (left_q[side][p] == CFG_W'(1));
-        retired[side][p]   = resend_boundary || (ack_valid &&
-                             (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance));
+        own_ack[side][p] = own_q[side][p] && ack_valid && (fab_ack_tag_i == tag_q[side][p]);
+        retired[side][p] = resend_boundary || (ack_valid &&
+                           (TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0]) <= ack_distance));
       end
     end
   end
@@ -419,13 +430,13 @@ module rz_reconfig_seq_formal
       tag_q           <= '0;
       own_q           <= '0;
       waiting_clean_q <= '0;
-      in_time_q       <= '0;
+      acked_q         <= '0;
       clean_q         <= '0;
       exit_due_q      <= '0;
     end else begin
       for (int side = 0; side < SIDES; side++) begin
         for (int p = 0; p < N_PORTS; p++) begin
-          exit_due_q[side][p] <= guard_end[side][p] && in_time_q[side][p] && clean_q[side][p] &&
+          exit_due_q[side][p] <= guard_met[side][p] && acked_q[side][p] && clean_q[side][p] &&
                                  !moved[side][p];
           if (presented && mask[side][p]) begin
             waiting_clean_q[side][p] <= !moved[side][p];
@@ -435,15 +446,14 @@ module rz_reconfig_seq_formal
           if (accept && mask[side][p]) begin
             tag_q[side][p]     <= cmd_tag;
             own_q[side][p]     <= 1'b1;
-            in_time_q[side][p] <= 1'b0;
+            acked_q[side][p]   <= 1'b0;
             clean_q[side][p]   <= (presented || waiting_clean_q[side][p]) && !moved[side][p];
           end else begin
             if (own_q[side][p] && retired[side][p]) begin
               own_q[side][p] <= 1'b0;
             end
-            if (own_q[side][p] && ack_valid && (fab_ack_tag_i == tag_q[side][p]) &&
-                (left_q[side][p] != '0) && !guard_end[side][p]) begin
-              in_time_q[side][p] <= 1'b1;
+            if (own_ack[side][p]) begin
+              acked_q[side][p] <= 1'b1;
             end
             if (moved[side][p]) begin
               clean_q[side][p] <= 1'b0;
@@ -457,11 +467,15 @@ module rz_reconfig_seq_formal
   // ---------------------------------------------------------------------------
   // Induction helpers
   // ---------------------------------------------------------------------------
-  // Slot position follows the slot length, and the staged change set
-  // is a partial permutation like its sources.
+  // Slot position stays below the slot length of the cycle before, which a
+  // shorter SLOT_LEN applied while disabled may leave above the new length
+  // for one cycle (section 11.2). The staged change set is a partial
+  // permutation like its sources.
   always_comb begin
     if (rst_ni && !first_q) begin
-      a_position_range : assert (u_dut.u_slot_timer.position_q < cfg_i.slot_len);
+      a_position_range :
+      assert ((u_dut.u_slot_timer.position_q == '0) ||
+              (u_dut.u_slot_timer.position_q < cfg_q.slot_len));
       if (!u_dut.u_slot_timer.boot_q) begin
         a_slot_start_position : assert (slot_start == (u_dut.u_slot_timer.position_q == '0));
       end else begin
@@ -519,17 +533,13 @@ module rz_reconfig_seq_formal
         if (rst_ni && !first_q) begin
           a_pending_busy : assert (!track_pending[side][p] || track_busy[side][p]);
           a_command_busy : assert (!mask[side][p] || track_busy[side][p]);
-          a_guard_busy : assert ((left_q[side][p] == '0) || track_busy[side][p]);
-          a_left_range : assert (left_q[side][p] <= guard);
+          a_guard_busy : assert (!in_guard_q[side][p] || track_busy[side][p]);
+          a_passed_counts : assert (track_guard[side][p] == passed_q[side][p]);
           if (track_pending[side][p] || mask[side][p]) begin
             a_pending_quiet : assert (!slot_q[side][p]);
           end
           if (mask[side][p] && !slot_start) begin
             a_command_quiet : assert (!last_slot_q[side][p]);
-          end
-          if ((left_q[side][p] != '0) && track_tag_valid[side][p]) begin
-            a_left_counts :
-            assert ({1'b0, track_guard[side][p]} + {1'b0, left_q[side][p]} == {1'b0, guard});
           end
         end
       end
@@ -538,7 +548,7 @@ module rz_reconfig_seq_formal
 `endif
 
 `ifdef CHECK_PROGRESS
-  // The command window and the tags of ports in their guard match the unit's
+  // The command window and the port tags match the unit's
   always_comb begin
     if (rst_ni && !first_q) begin
       a_next_tag : assert (u_dut.u_fabric_ctrl.next_tag_q == next_q);
@@ -558,20 +568,20 @@ module rz_reconfig_seq_formal
             a_own_in_window :
             assert (COUNT_W'(TAG_W'(tag_q[side][p] - oldest_q[TAG_W-1:0])) < window);
           end
-          if ((left_q[side][p] != '0) && track_tag_valid[side][p]) begin
-            a_left_tag : assert (track_tag[side][p] == tag_q[side][p]);
-          end
-          if ((left_q[side][p] != '0) && own_q[side][p]) begin
+          a_tag : assert (track_tag[side][p] == tag_q[side][p]);
+          if (own_q[side][p]) begin
             a_own_tracked :
-            assert (track_tag_valid[side][p] && !track_acked[side][p] && !in_time_q[side][p]);
+            assert (track_busy[side][p] && track_tag_valid[side][p] && !track_acked[side][p] &&
+                    !acked_q[side][p]);
           end
-          if ((left_q[side][p] != '0) && in_time_q[side][p]) begin
-            a_in_time_acked : assert (track_tag_valid[side][p] && track_acked[side][p]);
+          if (acked_q[side][p] && clean_q[side][p] && !moved[side][p]) begin
+            a_acked_tracked :
+            assert (track_acked[side][p] && (track_tag_valid[side][p] == track_busy[side][p]));
           end
           if (mask[side][p] && waiting_clean_q[side][p] && !moved[side][p]) begin
             a_waiting_settled : assert (!track_pending[side][p]);
           end
-          if ((left_q[side][p] != '0) && clean_q[side][p] && !moved[side][p]) begin
+          if (clean_q[side][p] && !moved[side][p]) begin
             a_clean_settled : assert (!track_pending[side][p] && !mask[side][p]);
           end
         end
@@ -598,7 +608,7 @@ module rz_reconfig_seq_formal
 `endif
 
 `ifdef CHECK_GUARD
-  // Busy and unserved from presentation to the last guard boundary, and no
+  // Busy and unserved from presentation to the end of the guard, and no
   // serve in the slot before acceptance or in its own slot
   for (genvar side = 0; side < SIDES; side++) begin : g_guard
     for (genvar p = 0; p < N_PORTS; p++) begin : g_port
@@ -607,7 +617,7 @@ module rz_reconfig_seq_formal
           if (mask[side][p]) begin
             a_busy_presented : assert (busy[side][p] && !serve[side][p]);
           end
-          if (left_q[side][p] != '0) begin
+          if (in_guard_q[side][p]) begin
             a_busy_in_guard : assert (busy[side][p] && !serve[side][p]);
           end
           if (accept && mask[side][p]) begin
@@ -620,8 +630,9 @@ module rz_reconfig_seq_formal
 `endif
 
 `ifdef CHECK_PROGRESS
-  // A port acknowledged in time and unchanged leaves the busy state at the
-  // last guard boundary (section 14.4)
+  // An acknowledged, unchanged port leaves the busy state at every boundary
+  // whose count reaches max(1, L - 1) for the L active there (sections 10.1
+  // and 14.4)
   for (genvar side = 0; side < SIDES; side++) begin : g_exit
     for (genvar p = 0; p < N_PORTS; p++) begin : g_port
       always_comb begin
@@ -634,11 +645,49 @@ module rz_reconfig_seq_formal
 `endif
 
 `ifdef CHECK_REACH
+  // Configuration steps at a frame boundary of a running scheduler, and the
+  // guard each port had at its acceptance
+  logic                                           config_step;
+  logic       [CFG_W-1:0]                         guard_before;
+  logic       [SIDES-1:0][N_PORTS-1:0][CFG_W-1:0] accept_guard_q;
+  port_bits_t                                     shortened;
+  port_bits_t                                     lengthened;
+
+  assign config_step  = frame_start_q && cfg_q.enable;
+  assign guard_before = (cfg_q.guard_len > CFG_W'(2)) ? cfg_q.guard_len - 1'b1 : CFG_W'(1);
+
+  always_ff @(posedge clk_i) begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int p = 0; p < N_PORTS; p++) begin
+        if (accept && mask[side][p]) begin
+          accept_guard_q[side][p] <= guard;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int p = 0; p < N_PORTS; p++) begin
+        shortened[side][p]  = exit_due_q[side][p] && !busy[side][p] &&
+                              (passed_q[side][p] < accept_guard_q[side][p]);
+        lengthened[side][p] = in_guard_q[side][p] && acked_q[side][p] && busy[side][p] &&
+                              !slot_start && (passed_q[side][p] >= accept_guard_q[side][p]);
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni && !first_q) begin
       c_full_map : cover (link_bus.conn_valid == '1);
       c_command_accepted : cover (accept && (cmd_conn_valid != '0));
       c_guard_exit : cover ((exit_due_q != '0) && ((exit_due_q & busy) == '0));
+      c_guard_lowered : cover (config_step && (guard < guard_before) && (in_guard_q != '0));
+      c_guard_raised : cover (config_step && (guard > guard_before) && (in_guard_q != '0));
+      c_guard_shortened : cover (shortened != '0);
+      c_guard_lengthened : cover (lengthened != '0);
+      c_frame_len_changed : cover (config_step && (cfg_i.frame_len != cfg_q.frame_len));
+      c_slot_len_changed : cover (config_step && (cfg_i.slot_len != cfg_q.slot_len));
     end
   end
 `endif

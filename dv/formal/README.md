@@ -54,9 +54,9 @@ induction length in cycles.
 | async_lock.sby | | rz_async_engine | A connect names an output that no other input holds by a lock or reservation, and the connecting input holds it by a lock | 12 | yices |
 | voq_grant.sby | | rz_voq_state | A grant in cycle S + 1 is given exactly when the served VOQ holds a cell after the discards of cycle S | 3 | yices |
 | flag_deadline.sby | shortest, short, long | rz_voq_state | A flag whose condition began at the boundary of a slot is set within its window of section 5.4, D_FLAG lengthened by D_SNAP for every counted greedy snapshot after the first, with SLOT_LEN = 16, m = 5 and K = 6, 8 and 12. At most E + 1 snapshots are counted (section 14.1), and the sweep reaches the VOQ within N + 1 cycles without a wait | 24 | yices |
-| seq_guard.sby | | rz_reconfig_seq | A port named in a command is busy and unserved from the presentation until max(1, L - 1) boundaries after the acceptance, and was not served in the slot before the acceptance | 4 | bitwuzla |
+| seq_guard.sby | | rz_reconfig_seq | A port named in a command is busy and unserved from the presentation until its guard ends, and was not served in the slot before the acceptance. The guard ends at the first boundary at which the count of boundaries after the acceptance reaches max(1, L - 1) for the L active at that boundary, so a new L also governs guards in progress | 4 | bitwuzla |
 | progress.sby | async | rz_async_engine | A lock is released after at most SERVICE_CAP grants, and a locked, unbusy input whose VOQ is empty after the serve is released in that slot and takes part in its round, or switches to its reservation | 12 | yices |
-| progress.sby | seq | rz_reconfig_seq | A port whose command was acknowledged in time, and which did not change again, leaves the busy state at the boundary max(1, L - 1) boundaries after the acceptance | 4 | bitwuzla |
+| progress.sby | seq | rz_reconfig_seq | A port whose own command was acknowledged in an earlier cycle, in time or late, and which did not change again, leaves the busy state at every boundary at which the count of boundaries after the acceptance reaches max(1, L - 1) for the L active at that boundary. With an acknowledgment in time this is the end of its guard | 4 | bitwuzla |
 | sorter_order.sby | | rz_weight_sorter | In every cycle each list names every output exactly once and is in key order, greatest first and equal keys by the lower output index. The first frozen list carries the keys of the cycle before, and frozen lists stay fixed, with rank their inverse, until the release | 2 | bitwuzla |
 | registers.sby | apply | rz_regs | The active set changes only when a legal shadow set is applied, from the cycle after a frame boundary or two cycles after a shadow write whose next cycle has the active ENABLE at 0, as after a write in the boundary cycle that clears ENABLE. The CFG error is raised at the first failing check after each shadow write and at no other check | 2 | bitwuzla |
 | registers.sby | error_timing | rz_regs | A failing legality check sets ERR_STATUS.CFG two cycles later (section 11.4), proved with the apply properties as helpers | 2 | bitwuzla |
@@ -77,7 +77,11 @@ read data of the four port counters, which the response task leaves to the
 counters task.
 
 The cover runs in reach.sby show that the antecedents of these properties
-occur. Each harness has its own task, and every cover must be reached from
+occur. The sequencer task reaches, at a frame boundary of a running
+scheduler, a lowered and a raised guard while a port is in its guard, and a
+change of K and of SLOT_LEN. It also reaches a port that leaves on a lowered
+guard before the guard it had at its acceptance, and an acknowledged port
+that a raised guard keeps busy past that guard. Each harness has its own task, and every cover must be reached from
 reset within the depth of the task. The cover runs use smtbmc yices, except
 reach.sorter, which uses smtbmc bitwuzla. The flag task reaches a flag set by
 the sweep, a wait for the backlog and a snapshot inside an open window at
@@ -109,7 +113,7 @@ numbers refer to the Interface Specification.
 | rz_voq_flag_formal | AGE_LIMIT is legal and constant, and CTRL.WEIGHT changes only in the cycle after a frame boundary, which skips the next snapshot | 7.4, 11.2, 11.3 |
 | rz_voq_flag_formal | The sorter reinserts one settled dirty entry per cycle unless frozen, and the backlog is full at BACKLOG_LIMIT dirty entries | 7.2 |
 | rz_voq_flag_formal | The lists freeze once in each hold, only with no dirty entry, so that the hold lasts at most 8 cycles, and stay frozen for at most G_BOUND cycles | 7.1, 7.3 |
-| rz_reconfig_seq_formal | The configuration is legal and constant apart from ENABLE and MODE, which change after a frame boundary or while disabled | 11.2, 11.3 |
+| rz_reconfig_seq_formal | The configuration is legal. The active set, including SLOT_LEN, K, L, m and ACK_TIMEOUT, changes only in the cycle after a frame boundary or while the scheduler is disabled | 11.2, 11.3 |
 | rz_reconfig_seq_formal | Matchings and connect sets are partial permutations | 7.3, 8, 9.3 |
 | rz_reconfig_seq_formal | Connect sets arrive in cycle B + 8 | 9.3 |
 | rz_weight_sorter_formal | The key of an empty VOQ is zero, and a key differs from the one of the cycle before only with its change notice raised. After a reset, a key differs from zero only with its change notice raised | 5.2, 7.2, 12 |
@@ -120,7 +124,8 @@ numbers refer to the Interface Specification.
 
 The matcher latency rule of section 11.3 is not assumed, because matchings may
 arrive at any time in the sequencer harness. The cover run of the sequencer
-alone limits K to 4 and ACK_TIMEOUT to 3, so that its traces fit the depth.
+alone limits SLOT_LEN to 17, K to 4 and ACK_TIMEOUT to 3, so that its traces
+fit the depth and the time limit.
 
 The sorter harness checks the list of one input, chosen by a free input that
 is fixed for the trace, so the proof holds for every input. The stamp window
@@ -136,6 +141,9 @@ does not prove that a locked input is connected to its lock output, which the
 sequencer provides.
 The sequencer harness reads the start and resend marking from the unit itself
 when it decides that a port changed.
+The harness does not judge the lateness of an acknowledgment, so the
+late-acknowledgment and timeout errors under a changing L and ACK_TIMEOUT are
+checked only by the reference model of the sequencer unit testbench.
 
 The sorter proof fixes the stamp window for a whole trace, so a window that
 moves while stale keys wait in the list is not covered. The register harness
@@ -169,6 +177,23 @@ timed since. With two jobs on a shared eight-core machine the set then took
 greedy_maximal.sby at 81 s and the register cover run reach.regs at 63 s. The
 three flag_deadline tasks took 32 s to 52 s each when run alone, three at a
 time.
+
+The sequencer runs were timed again after the configuration was allowed to
+change at frame boundaries, with
+`make -C dv/formal BUILD=<absolute build folder> JOBS=2 seq_guard.main progress.seq permutation.seq reach.seq`
+on a shared eight-core machine, which runs them one after another. Their wall
+times are listed in the following table, beside those of the same runs with a
+constant configuration just before the change.
+
+| Run | Seconds, constant configuration | Seconds, configuration changes |
+|---|---|---|
+| seq_guard.main | 10 | 17 |
+| progress.seq | 40 | 97 |
+| permutation.seq | 2 | 3 |
+| reach.seq | 112 | 279 |
+
+reach.seq used 205 s of processor time, against its limit of 480 s of wall
+time. The machine was more heavily loaded during the second set.
 
 reach.regs has since moved from bitwuzla to yices, which needed less
 processor time for this cover in two runs of each solver. With
