@@ -563,23 +563,29 @@ boundary at which both of the following hold.
 * The acknowledgment of its command arrived in an earlier cycle.
 
 The count of boundaries is compared with the L active at each boundary, so a
-new L applied at a frame boundary also governs guards in progress. In the
-frame boundary cycle itself the values active before that boundary still
-apply (section 11.2), to the busy exits, to the acknowledgment timeout and to
-the lateness of an acknowledgment.
+new L, whether applied at a frame boundary or while the scheduler is
+disabled, also governs guards in progress. In the frame boundary cycle itself
+the values active before that boundary still apply (section 11.2), to the
+busy exits, to the acknowledgment timeout and to the lateness of an
+acknowledgment.
 
-With an acknowledgment in time, a port whose command is accepted at the
-boundary of slot a receives its first grant in slot a + max(1, L - 1), and
-that cell crosses in the next slot. The fabric reconfigures in slots a to
-a + L - 1. An
-acknowledgment is in time when it arrives before the boundary that completes
-the max(1, L - 1) boundaries counted from the cycle in which its command was
-accepted. A later acknowledgment raises a late-acknowledgment error, and the
-port stays busy until it arrives. Where L changes during a guard, lateness is
-judged in the cycle of the acknowledgment, against the L active in that cycle.
-It is late when the boundaries counted up to and including that cycle number
-at least max(1, L - 1), so a lowered L that the count already meets makes an
-acknowledgment late from the cycle after the frame boundary that applies it. Lateness is judged on the ports that still
+With L constant and an acknowledgment in time, a port whose command is
+accepted at the boundary of slot a receives its first grant in slot
+a + max(1, L - 1), and that cell crosses in the next slot. The fabric
+reconfigures in slots a to a + L - 1. Where a lowered L is already met by a
+port's count, the port leaves at the first boundary after the frame boundary
+that applies it, once its acknowledgment has arrived.
+
+An acknowledgment is in time when it arrives before the boundary that
+completes the max(1, L - 1) boundaries counted from the cycle in which its
+command was accepted. Where L changes during a guard, this is judged in the
+cycle of the acknowledgment against the L active in that cycle, and the
+acknowledgment is late when the boundaries counted up to and including that
+cycle number at least max(1, L - 1). A lowered L that the count already meets
+therefore makes an acknowledgment late from the cycle after the frame
+boundary that applies it, and a raised L can make a later acknowledgment in
+time again. A late acknowledgment raises a late-acknowledgment error, and the
+port stays busy until it arrives. Lateness is judged on the ports that still
 record the acknowledged tag, so an acknowledgment whose ports have all been
 given a newer command by a resend raises no late-acknowledgment error.
 
@@ -620,6 +626,8 @@ valid acknowledgment, or after the acceptance of a command while none was
 outstanding, whichever is later. A boundary in the cycle of a valid
 acknowledgment is therefore not counted and raises no timeout. The error is
 raised once, and again only after a later valid acknowledgment or a resend.
+An ACK_TIMEOUT lowered to or below the count already reached raises the error
+at the next boundary.
 The ports stay busy until software resends the map.
 
 10.4 Start and resend
