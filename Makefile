@@ -157,8 +157,15 @@ lint: $(LINT_PARTS)
 checkers_f = $(if $(filter %-checkers,$1),-f $(ASSERT_F))
 build_f    = rtl/rz_$(patsubst %-checkers,%,$1).f
 
+# Verilator runs its whole optimizing pipeline under --lint-only. The passes
+# switched off here only rewrite the model for the C++ output, and lint gives
+# the same warnings without them. Gate optimization stays on, because without
+# it (or at -O0) lint reports combinational loops that the build does not see.
+VL_LINT_FLAGS := --lint-only -Wall -fno-dfg -fno-localize -fno-subst -fno-combine \
+                 -fno-func-opt -fno-life-post -fno-merge-cond -fno-reloop -fno-expand
+
 lint-verilator-%:
-	$(call part,$@,$(VERILATOR) --lint-only -Wall -f $(call build_f,$*) $(call checkers_f,$*) \
+	$(call part,$@,$(VERILATOR) $(VL_LINT_FLAGS) -f $(call build_f,$*) $(call checkers_f,$*) \
 	  rtl/lint/waivers.vlt --top-module rz_top)
 
 # slang runs with its default warning set, every warning an error
@@ -172,7 +179,7 @@ lc_checkers_f = $(if $(filter %-checkers,$1),-f $(LC_ASSERT_F))
 lc_build_f    = rtl/rz_lc_$(patsubst %-checkers,%,$1).f
 
 lint-verilator-lc-%:
-	$(call part,$@,$(VERILATOR) --lint-only -Wall -f $(call lc_build_f,$*) \
+	$(call part,$@,$(VERILATOR) $(VL_LINT_FLAGS) -f $(call lc_build_f,$*) \
 	  $(call lc_checkers_f,$*) rtl/lint/lc_waivers.vlt --top-module rz_lc_top)
 
 lint-slang-lc-%:
