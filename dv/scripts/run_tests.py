@@ -72,6 +72,13 @@ LARGE_BUILD_JOBS = 4
 # members, so with it a one-line mutation changes the model's headers and every
 # generated file with them, and the compiler cache misses them all.
 MUTANT_FLAGS = ["-fno-dfg"]
+# The other builds let Verilator join their C++ files into a few translation
+# units, so that the precompiled header is loaded once per unit and not once
+# per file. This takes about a third less compile time, and the code is the
+# same. Mutant copies keep one unit per file, so that a mutation recompiles
+# only the files that it changes.
+GROUP_FLAGS = ["--output-groups", "4"]
+GROUP_RE = re.compile(r'#include "(\w+\.cpp)"')
 # A mutant's test fails within seconds or runs one short test to its end, so
 # its model compiles at -O0, in about half the time, while the run-time library
 # stays at -O1.
@@ -205,6 +212,16 @@ def has_long_initial(path):
     return False
 
 
+def grouped_long_initial(out, tb_top):
+    for group in glob.glob(os.path.join(out, f"V{tb_top}_vm_classes_*.cpp")):
+        with open(group, encoding="utf-8") as handle:
+            names = GROUP_RE.findall(handle.read())
+        if any(name.startswith(f"V{tb_top}___024root__") and not name.endswith("__Slow.cpp")
+               and has_long_initial(os.path.join(out, name)) for name in names):
+            return True
+    return False
+
+
 def makefile_of(out, tb_top):
     # The generated makefile, or one that includes it and names the objects
     # of long initial processes
@@ -233,12 +250,18 @@ def build(build_root, key, jobs, covered, mutant=False):
     if large(key):
         jobs = min(jobs, LARGE_BUILD_JOBS)
     shared = under_jobserver() and not large(key)
-    verilate = ["verilator", *VERILATOR_FLAGS, "--verilate-jobs", "1" if shared else str(jobs),
+    grouped = not large(key) and not mutant
+
+    def verilate_cmd(groups):
+        return ["verilator", *VERILATOR_FLAGS, "--verilate-jobs", "1" if shared else str(jobs),
                 *(COVERAGE_FLAGS if covered else []),
                 *(LARGE_FLAGS if large(key) else []),
                 *(MUTANT_FLAGS if mutant else []),
+                *(GROUP_FLAGS if groups else []),
                 *sources(key),
                 "--Mdir", out, "-o", tb_top]
+
+    verilate = verilate_cmd(grouped)
     # Without -j the compile joins the jobserver of the calling make
     jobs_option = [] if shared else ["-j", str(jobs)]
     start = time.time()
@@ -256,6 +279,15 @@ def build(build_root, key, jobs, covered, mutant=False):
             code, peak, seconds = run_measured(cmd, ROOT, log)
             peak_kb = max(peak_kb, peak)
             cpu += seconds
+            if code == 0 and step == "verilate" and grouped and grouped_long_initial(out, tb_top):
+                # A long initial process compiles at -O0 in a file of its own,
+                # so such a build is verilated again without groups
+                cmd = verilate_cmd(False)
+                log.write("$ " + shlex.join(cmd) + "\n")
+                log.flush()
+                code, peak, seconds = run_measured(cmd, ROOT, log)
+                peak_kb = max(peak_kb, peak)
+                cpu += seconds
             if code != 0:
                 break
         log.write(f"largest process {peak_kb / 1048576:.1f} GB, processor time {cpu:.0f} s\n")
