@@ -147,17 +147,22 @@ The make targets are listed in the following table.
 
 Verilator's C++ compile goes through ccache, with its cache in build/ccache,
 and `.ci/run` installs ccache with apt-get when it is missing. Run-once code
-(the __Slow files) compiles at -O0, and so does a testbench initial process
-of more than 20,000 lines. Each mutant row runs against the cheapest test
-that kills it, mostly a unit testbench at N = 4 or the manager's formal
-build. Mutant copies build with -fno-dfg at -O0, so that a copy recompiles
-only the files that its mutation changes, and the rows of one test run one
-after another. CI starts the N = 64 chain, the equivalence proofs, the proof
-runs and the first mutant row of each test first. The part table gives wall
-and processor seconds. The runner's wall-clock limits of 90 minutes per run,
-per mutant row and per equivalence run only catch a hung simulator, far above
-the longest measured run. The testbench's cycle watchdog is the limit of a
-test.
+(the __Slow files) compiles at -O0, and so does a testbench initial process of
+more than 20,000 lines. The builds below N = 64 let Verilator join their
+generated files into a few larger ones (--output-groups 4), so that the
+precompiled header is loaded once per group and not once per file. A build
+whose long initial process would fall into a group is verilated again without
+groups. Each mutant row runs against the cheapest test that kills it, mostly a
+unit testbench at N = 4 or the manager's formal build. Mutant copies build
+with -fno-dfg at -O0 and without groups, so that a copy recompiles only the
+files that its mutation changes, and the rows of one test run one after
+another. Verilator lint runs without the optimizer passes that only shape the
+C++ output (the DFG optimizer and the late code passes), which give no lint
+warning. CI starts the N = 64 chain, the equivalence proofs, the proof runs
+and the first mutant row of each test first. The part table gives wall and
+processor seconds. The runner's wall-clock limits of 90 minutes per run, per
+mutant row and per equivalence run only catch a hung simulator, far above the
+longest measured run. The testbench's cycle watchdog is the limit of a test.
 
 Under two job slots (taskset -c 0,1) a clean clone of commit f4e5e0d with an
 empty HOME passed every one of its 40 parts in 105 minutes (6,319 s). A
@@ -186,8 +191,23 @@ of the final tree was made. On all eight cores (eight job slots) a clean
 clone of commit 2612541, which holds those changes, passed every one of its
 40 parts in 29 minutes (1,757 s) with an empty HOME, using about 12,200
 processor seconds. Four proof runs of another build shared the machine for
-its first half. The one later change of CI is the engine of the cover
-reach.regs, run on its own with make formal.
+its first half. Later changes of CI are the engine of the cover
+reach.regs, run on its own with make formal, the lint passes and the file
+groups. These two were measured part by part on a shared machine, one run
+each, and not in a whole CI run. The processor seconds of the parts that
+they change are listed in the following table.
+
+| Part | Before | After |
+|---|---|---|
+| lint-verilator-large | 375 | 171 |
+| lint-verilator-large-checkers | 396 | 244 |
+| build-tb_rz_top_n16_cov | 319 | 248 |
+| build-tb_rz_system_n4_cov | 326 | 226 |
+
+Every Verilator lint part gave the same output as before. The grouped builds
+compile the same generated files as before, and the six system tests and
+five of the N = 16 top tests gave the same logs, traces and coverage data on
+both builds, apart from Verilator's closing time lines.
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -497,7 +517,8 @@ on the register file macro's write mask.
   synthesis.
 - CI on two cores was measured on commit f4e5e0d (105 minutes, 15 minutes
   under the limit of 120). Later commits add about 250 processor seconds, or
-  about 2 minutes on two cores, and no whole two-slot run of the final tree
+  about 2 minutes on two cores, and the lint passes and file groups take off
+  about 550 in the parts measured. No whole two-slot run of the final tree
   was made. The run is processor-bound, so a slower machine shrinks the
   margin in proportion.
 - Line-card manager: make pnr-lc of the layout build misses on the present
