@@ -50,7 +50,7 @@ induction length in cycles.
 | permutation.sby | iter | rz_iter_matcher | A delivered matching is a partial permutation | 8 | yices |
 | permutation.sby | async | rz_async_engine | A connect set is a partial permutation | 12 | yices |
 | permutation.sby | seq | rz_reconfig_seq | The connection map and every command map are partial permutations | 4 | bitwuzla |
-| greedy_maximal.sby | | rz_greedy_matcher | A delivered matching is maximal over the frozen lists, leaves busy ports out and pairs only nonempty VOQs | 19 | yices |
+| greedy_maximal.sby | | rz_greedy_matcher | A delivered matching is maximal over the frozen lists, leaves busy ports out and pairs only nonempty VOQs | 19 | bitwuzla |
 | async_lock.sby | | rz_async_engine | A connect names an output that no other input holds by a lock or reservation, and the connecting input holds it by a lock | 12 | yices |
 | voq_grant.sby | | rz_voq_state | A grant in cycle S + 1 is given exactly when the served VOQ holds a cell after the discards of cycle S | 3 | yices |
 | flag_deadline.sby | shortest, short, long | rz_voq_state | A flag whose condition began at the boundary of a slot is set within its window of section 5.4, D_FLAG lengthened by D_SNAP for every counted greedy snapshot after the first, with SLOT_LEN = 16, m = 5 and K = 6, 8 and 12. At most E + 1 snapshots are counted (section 14.1), and the sweep reaches the VOQ within N + 1 cycles without a wait | 24 | yices |
