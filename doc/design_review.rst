@@ -22,8 +22,10 @@ proofs. Rows D5 to D11 come from the flag deadline worked through on paper,
 the register tests and proofs, and the synthesis of the per-port modules.
 Rows from D12 on come from the error and counter timing read against the
 ports, the iterative matcher's timing at N = 64 and a reading of the
-sequencer where requests meet. Each of the D rows was checked with its
-failing case. Section numbers refer to the Ritzville-OCS Interface
+sequencer where requests meet. Rows from D24 on come from a reading of the
+checkers, the proof harnesses and the synthesis report against the
+registers applied at frame boundaries (section 11.2) and the reset (section
+12). Each of the D rows was checked with its failing case. Section numbers refer to the Ritzville-OCS Interface
 Specification.
 
 .. list-table::
@@ -434,6 +436,49 @@ Specification.
        errors of the write cycle and before (section 11.5).
      - Top test clear_counters_event, for UNDERFLOWS, OVERFLOWS, BAD_REPORTS,
        BAD_ACKS and CFG_ERRORS; proof registers.counters
+   * - D24
+     - Every input locked in asynchronous mode with more than 2 grants, then
+       SERVICE_CAP written to 1 with CTRL unchanged. At the frame boundary
+       that applies it, a_lock_within_cap of the engine checker failed for
+       every lock and stopped the simulation, because it compared every lock
+       with the active SERVICE_CAP. The block was right at its ports.
+     - Medium
+     - The checker holds each lock to the SERVICE_CAP of its latest check,
+       and requires a lock whose count is at or above the active SERVICE_CAP
+       at a check with a nonempty VOQ to end with a release and a cap expiry
+       (sections 9.2 and 14.4). Section 14.4 states the release under a
+       lowered SERVICE_CAP.
+     - Unit async_all (cap_lowered_under_lock, threshold_rewrite,
+       register_rewrite); top async_cap_lowered, async_cap_lowered_exit,
+       rewrite_under_traffic_async; proof progress.async; cover
+       c_async_lowered_cap
+   * - D25
+     - The engine's proof harness held SERVICE_CAP and THRESHOLD constant,
+       and the sequencer's held SLOT_LEN, K, L, m and ACK_TIMEOUT constant,
+       so the progress, guard and permutation proofs left out legal inputs
+       of section 11.2. The first assumption hid D24. The sequencer checker
+       stopped judging a port's guard and busy exit once GUARD_LEN changed.
+     - Medium
+     - Both harnesses let these registers change where section 11.2 applies
+       them, and state the guard and the busy exit with the L active at each
+       boundary (section 10.1). The sequencer checker counts boundaries the
+       same way. Every proof stays a k-induction at its depth.
+     - Proofs async_lock.main, progress.async, permutation.async,
+       reach.async, seq_guard.main, progress.seq, permutation.seq,
+       reach.seq; unit seq_all (guard_rewrites)
+   * - D26
+     - A command accepted with L = 8 and L lowered to 3 at a frame boundary
+       during its guard. The reference model's trace check took L from the
+       cycle of acceptance for the whole guard, so it flagged the first
+       grants after the shortened guard as grants to busy ports, and under
+       a raised L it would have passed grants inside the longer guard.
+     - Low
+     - The trace check takes L at each boundary, as section 10.1 states.
+       Section 10.1 now also states lateness when L changes during a guard.
+     - Top guard_lowered_in_progress, guard_raised_in_progress,
+       guard_lowered_late_ack, guard_lowered_ack_at_frame,
+       guard_raised_ack_at_frame, guard_raised_ack_in_time,
+       guard_frame_len_in_progress; model unit tests of the busy check
 
 3 Line-Card VOQ Manager
 =======================
