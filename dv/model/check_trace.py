@@ -24,8 +24,11 @@ def busy_grant_violations(trace, guard_at):
     """Grants to ports named in an accepted command before they may leave busy.
 
     Works from the trace lines alone: the port is busy from the command's
-    presentation until max(1, L - 1) boundaries after its acceptance and a
-    boundary after its acknowledgment (section 10.1)."""
+    presentation until a boundary after its acknowledgment at which at least
+    max(1, L - 1) boundaries have passed since its acceptance (section 10.1).
+    L is the value active in that boundary cycle, so a GUARD_LEN applied at a
+    frame boundary also governs guards in progress, from the cycle after that
+    boundary."""
     n = trace.n_ports
     boundaries = []
     presented = {}
@@ -67,13 +70,16 @@ def busy_grant_violations(trace, guard_at):
                 record = commands.get(latest.get(port))
                 if record is None or serve < record["start"]:
                     continue
-                need = max(1, guard_at(record["accept"]) - 1)
-                release_slot = record["slot"] + need
-                if record["ack"] is None or release_slot >= len(boundaries):
-                    busy = True
-                else:
-                    first = max(release_slot, bisect_right(boundaries, record["ack"]))
-                    busy = first >= len(boundaries) or serve < boundaries[first]
+                busy = True
+                if record["ack"] is not None:
+                    first = max(record["slot"] + 1, bisect_right(boundaries, record["ack"]))
+                    for index in range(first, len(boundaries)):
+                        if boundaries[index] > serve:
+                            break
+                        need = max(1, guard_at(boundaries[index]) - 1)
+                        if index - record["slot"] >= need:
+                            busy = False
+                            break
                 if busy:
                     name = f"input {port}" if port < n else f"output {port - n}"
                     violations.append(f"cycle {c}: grant {event.args[0]}:{event.args[1]} while "

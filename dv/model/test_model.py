@@ -16,6 +16,7 @@ import pytest
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
+import check_trace  # noqa: E402
 import rz_model as rm  # noqa: E402
 from rz_trace import TraceError, parse_lines, read_trace  # noqa: E402
 
@@ -704,6 +705,36 @@ def test_guard_rewrite_lateness_in_boundary_cycle():
     assert not any(model.branches[0].busy)
     model = run_free(lines + [f"END {boundary(16) - 1}"])
     assert all(model.branches[0].busy)
+
+
+# A command accepted at slot 3 and acknowledged two cycles later, with
+# grants to its ports in the given slots. GUARD_LEN is given per cycle.
+def busy_violations(grant_slots, guard_at):
+    lines = ["N 4", "RESET 0", f"RUN {RUN}"]
+    lines += [f"SLOT {boundary(s)} {s} {int(s % 4 == 1)}" for s in range(10)]
+    lines += [f"CMDV {boundary(3)} 0", f"CMD {boundary(3)} 0 0x1 0x1 0:0",
+              f"ACK {boundary(3) + 2} 0"]
+    lines += [f"GRANT {boundary(s) + 2} 0 0" for s in grant_slots]
+    trace = parse_lines(sorted_lines(lines + [f"END {boundary(10) - 1}"]))
+    return check_trace.busy_grant_violations(trace, guard_at)
+
+
+def test_busy_grants_follow_guard_at_each_boundary():
+    # L = 6 throughout: max(1, L - 1) = 5 boundaries, so slot 8 is the first
+    assert len(busy_violations([7], lambda cycle: 6)) == 2
+    assert busy_violations([8], lambda cycle: 6) == []
+
+    # L = 2 applied at the frame boundary of slot 5: that boundary cycle
+    # still needs 5, slot 6 needs 1 and has seen 3
+    def lowered(cycle):
+        return 6 if cycle <= boundary(5) else 2
+    assert len(busy_violations([5], lowered)) == 2
+    assert busy_violations([6], lowered) == []
+
+    # L = 6 applied at slot 4: that boundary cycle still needs 1 of L = 2
+    def raised(cycle):
+        return 2 if cycle <= boundary(4) else 6
+    assert busy_violations([4], raised) == []
 
 
 def test_ack_timeout_rewrite_old_value_in_boundary_cycle():
