@@ -362,6 +362,23 @@ def test_edrrm_cap_expiry():
     assert state.lock[0] == 1 and state.count[0] == 0 and state.out_ptr[1] == 0
 
 
+def test_edrrm_count_above_lowered_cap():
+    # counted 5 grants under a larger cap, the lock meets a cap of 2 at its
+    # next check and is released with a cap expiry (sections 9.2 and 14.4)
+    n = 4
+    state = rm.AsyncState(n)
+    state.in_state[0], state.lock[0], state.count[0] = rm.LOCKED, 1, 5
+    state.out_state[1] = rm.HELD
+    occ, rows = engine(n, {(0, 1): 5, (0, 2): 3})
+    requests, releases, expiries = rm.async_slot(
+        n, state, [1, -1, -1, -1], [False] * 8, occ, rows, {0: 1}, [0] * n, [0] * n, {}, 2, 0)
+    assert (releases, expiries) == (1, 1)
+    # pointer past output 1, so VOQ (0, 2) is asked for and granted
+    assert requests == [(0, 2)]
+    assert state.lock[0] == 2 and state.count[0] == 0
+    assert state.out_ptr[1] == 1 and state.out_ptr[2] == 0 and state.in_ptr[0] == 2
+
+
 def test_edrrm_early_search_and_switch():
     n = 4
     state = rm.AsyncState(n)
