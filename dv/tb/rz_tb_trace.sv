@@ -60,6 +60,7 @@ module rz_tb_trace
   longint               first_cycle    [N_PORTS];
   logic                 cmd_valid_last;
   logic                 cmd_taken_last;
+  longint               sampled_cycle = 0;
 
   function automatic void open_trace(string path);
     fd = $fopen(path, "w");
@@ -75,9 +76,11 @@ module rz_tb_trace
     cmd_taken_last = 1'b0;
   endfunction
 
+  // The caller may run at the same edge as the sampling below, before or
+  // after it, so the trace ends at the latest cycle already written out.
   function automatic void close_trace();
     if (fd == 0) return;
-    $fdisplay(fd, "END %0d", now() - 1);
+    $fdisplay(fd, "END %0d", sampled_cycle);
     $fclose(fd);
     fd = 0;
   endfunction
@@ -161,6 +164,7 @@ module rz_tb_trace
       ready_last = cmd_ready_i;
       rst_last   = rst_ni;
     end
+    sampled_cycle = cycle;
   end
 
 endmodule
