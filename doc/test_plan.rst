@@ -133,6 +133,15 @@ only at N = 64, which is not instrumented (section 4.1).
    * - Mode switch under traffic
      - Unit seq_all; top mode_switch
      - c_mode_switch
+   * - SERVICE_CAP lowered below the counts of running locks, alone and at a
+       boundary that also leaves asynchronous mode, and rewritten up and down
+       while locks run. Each frame-boundary register rewritten up and down at
+       random legal values and times under traffic in each mode
+     - Top async_cap_lowered, async_cap_lowered_exit,
+       rewrite_under_traffic_greedy, rewrite_under_traffic_iter,
+       rewrite_under_traffic_async; model test
+       test_edrrm_count_above_lowered_cap
+     - None (the asynchronous runs stop at a known issue)
    * - Registers, legality checks and interrupt
      - Top illegal_cfg, err_reports, regs_access, write_at_disable,
        cfg_error_count, reset_first_access

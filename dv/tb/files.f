@@ -5,6 +5,7 @@ dv/tb/rz_tb_reg_test_pkg.sv
 dv/tb/rz_tb_flag_test_pkg.sv
 dv/tb/rz_tb_seq_test_pkg.sv
 dv/tb/rz_tb_err_test_pkg.sv
+dv/tb/rz_tb_cap_test_pkg.sv
 dv/tb/rz_tb_apb.sv
 dv/tb/rz_tb_line_card.sv
 dv/tb/rz_tb_fabric.sv

@@ -9,6 +9,7 @@ module tb_rz_top;
   import rz_tb_flag_test_pkg::*;
   import rz_tb_seq_test_pkg::*;
   import rz_tb_err_test_pkg::*;
+  import rz_tb_cap_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -301,7 +302,7 @@ module tb_rz_top;
     longint          watchdog_cycles;
     longint unsigned seed_value;
     rz_tb_env        shared;
-    rz_tb_err_test   test;
+    rz_tb_cap_test   test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");

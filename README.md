@@ -456,9 +456,25 @@ the present RTL and passed (see the measured results).
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
-One is listed, buffer_hazards_macro_mask (see the register file below). No
-known issue corrupts data or hangs either block under the stated assumption
-on the register file macro's write mask.
+Seven are listed: buffer_hazards_macro_mask (see the register file below)
+and the six runs of async_cap_lowered, async_cap_lowered_exit and
+rewrite_under_traffic_async (see the service cap below). No known issue
+corrupts data or hangs either block under the stated assumption on the
+register file macro's write mask.
+
+- The assertion a_lock_within_cap of rz_async_engine_checker takes
+  SERVICE_CAP as constant while a lock holds. A SERVICE_CAP written under
+  traffic is applied at the next frame boundary (section 11.2 of the
+  *Ritzville-OCS Interface Specification*), and a lock whose count has reached it is
+  released at its next check (section 9.2), so a cap lowered below the count
+  of a running lock fails the assertion in the cycle after that boundary.
+  It fails there as well when the same boundary leaves asynchronous mode
+  (ENABLE cleared, or MODE 0 or 1), where every lock is dropped. The top
+  tests async_cap_lowered, async_cap_lowered_exit and
+  rewrite_under_traffic_async stop on it and are marked known_issue. Run on
+  past the assertion with the simulator's error limit raised, their own
+  checks at the ports, the rematch monitor and the reference model's trace
+  check pass, with releases and cap expiries as section 9.2 gives them.
 
 - The whole-design timing of the large build over unit timing models (make
   synth) has no complete figure after two attempts. OpenSTA's
