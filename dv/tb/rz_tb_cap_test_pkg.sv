@@ -53,28 +53,28 @@ package rz_tb_cap_test_pkg;
   class rz_tb_cap_test extends rz_tb_err_test;
 
     // Grant runs seen at the ports, one per input: consecutive grants to one output
-    bit             tracking;
-    int             held_before      [MAX_PORTS] [MAX_PORTS];
-    longint         grants_before    [MAX_PORTS];
-    int             run_output       [MAX_PORTS];
-    int             run_length       [MAX_PORTS];
-    longint         run_first_slot   [MAX_PORTS];
-    longint         last_grant_slot  [MAX_PORTS];
-    longint         grants_counted   [MAX_PORTS];
-    longint         grants_from_slot;
+    bit     tracking;
+    int     held_before      [MAX_PORTS] [MAX_PORTS];
+    longint grants_before    [MAX_PORTS];
+    int     run_output       [MAX_PORTS];
+    int     run_length       [MAX_PORTS];
+    longint run_first_slot   [MAX_PORTS];
+    longint last_grant_slot  [MAX_PORTS];
+    longint grants_counted   [MAX_PORTS];
+    longint grants_from_slot;
 
     // Lock targets: once cap_now is set, every run must end after exactly
     // run_target grants, and each run that reaches it is one cap expiry. The
     // inputs then alternate between VOQs (i, i) and (i, i + 1), and an output
     // change after gap_from_slot must come gap_expected slots after the last
     // grant.
-    int             cap_now;
-    int             run_target       [MAX_PORTS];
-    longint         expiries_seen;
-    longint         runs_ended;
-    longint         gap_from_slot;
-    int             gap_expected;
-    longint         gaps_checked;
+    int     cap_now;
+    int     run_target       [MAX_PORTS];
+    longint expiries_seen;
+    longint runs_ended;
+    longint gap_from_slot;
+    int     gap_expected;
+    longint gaps_checked;
 
     function new(virtual rz_tb_if vif, int n_ports, string test_name, string seed_name,
                  string result_path);
@@ -91,12 +91,12 @@ package rz_tb_cap_test_pkg;
 
     virtual task run_test();
       case (test_name)
-        "async_cap_lowered":             test_async_cap_lowered();
-        "async_cap_lowered_exit":        test_async_cap_lowered_exit();
-        "rewrite_under_traffic_greedy":  test_rewrite_under_traffic(MODE_GREEDY);
-        "rewrite_under_traffic_iter":    test_rewrite_under_traffic(MODE_ITERATIVE);
-        "rewrite_under_traffic_async":   test_rewrite_under_traffic(MODE_ASYNC);
-        default:                         super.run_test();
+        "async_cap_lowered":            test_async_cap_lowered();
+        "async_cap_lowered_exit":       test_async_cap_lowered_exit();
+        "rewrite_under_traffic_greedy": test_rewrite_under_traffic(MODE_GREEDY);
+        "rewrite_under_traffic_iter":   test_rewrite_under_traffic(MODE_ITERATIVE);
+        "rewrite_under_traffic_async":  test_rewrite_under_traffic(MODE_ASYNC);
+        default:                        super.run_test();
       endcase
     endtask
 
@@ -194,8 +194,9 @@ package rz_tb_cap_test_pkg;
         );
       other = (run_output[i] == i) ? (i + 1) % n_ports : i;
       if (j != other)
-        $fatal(1, "input %0d moved from output %0d to %0d, expected %0d", i, run_output[i], j,
-               other);
+        $fatal(
+            1, "input %0d moved from output %0d to %0d, expected %0d", i, run_output[i], j, other
+        );
       if (gap_expected > 0 && gap_from_slot >= 0 && last_grant_slot[i] >= gap_from_slot) begin
         gaps_checked++;
         if (slot - last_grant_slot[i] != gap_expected)
@@ -407,16 +408,16 @@ package rz_tb_cap_test_pkg;
       // Grants of the lock counted before this slot's own serve
       for (int i = 0; i < n_ports; i++) begin
         if (grants_counted[i] < cap)
-          $fatal(1, "input %0d holds %0d grants, below the new cap %0d", i, grants_counted[i],
-                 cap);
+          $fatal(1, "input %0d holds %0d grants, below the new cap %0d", i, grants_counted[i], cap);
       end
       gap_from_slot = boundary_slot;
-      gap_expected = RECONFIGURE_SLOTS;
+      gap_expected  = RECONFIGURE_SLOTS;
       wait_slot_cycle(READ_AFTER_BOUNDARY);
       expect_runs_on_own_output(boundary_slot, "serve before the check");
       expiries_seen = 0;
       apply_cap(boundary_slot, cap);
-      if (expiries_seen != n_ports) $fatal(1, "lowered cap: %0d locks at or above it", expiries_seen);
+      if (expiries_seen != n_ports)
+        $fatal(1, "lowered cap: %0d locks at or above it", expiries_seen);
       expect_counter(CNT_CAP_EXPIRIES, expiries + n_ports, "lowered cap");
       expect_counter(CNT_RELEASES, releases + n_ports, "lowered cap");
 
@@ -428,8 +429,12 @@ package rz_tb_cap_test_pkg;
       end
       if (shared.commands_since_reset != commands_before + 1 ||
           shared.last_accept_cycle != shared.last_boundary)
-        $fatal(1, "lowered cap: %0d commands at the move, the latest in cycle %0d",
-               shared.commands_since_reset - commands_before, shared.last_accept_cycle);
+        $fatal(
+            1,
+            "lowered cap: %0d commands at the move, the latest in cycle %0d",
+            shared.commands_since_reset - commands_before,
+            shared.last_accept_cycle
+        );
       expect_full_masks("move to VOQ (i, i + 1)");
       for (int i = 0; i < n_ports; i++) begin
         if (!shared.phys_valid[i] || shared.phys_output[i] != (i + 1) % n_ports)
@@ -486,7 +491,7 @@ package rz_tb_cap_test_pkg;
       longint releases;
       longint expected;
       int     cap;
-      exit_e  exits[3] = '{EXIT_DISABLE, EXIT_ITERATIVE, EXIT_GREEDY};
+      exit_e  exits           [3] = '{EXIT_DISABLE, EXIT_ITERATIVE, EXIT_GREEDY};
       bring_up();
       cfg = locked_config();
       cfg.frame_len = 16'(EXIT_FRAME_LEN);
@@ -561,8 +566,9 @@ package rz_tb_cap_test_pkg;
         expected = 0;
         for (int i = 0; i < n_ports; i++) begin
           if (grants_counted[i] != 2 * EXIT_FRAME_LEN + 1)
-            $fatal(1, "%s: input %0d granted %0d times after the entry", what, i,
-                   grants_counted[i]);
+            $fatal(
+                1, "%s: input %0d granted %0d times after the entry", what, i, grants_counted[i]
+            );
           expected += grants_counted[i] / cap;
         end
         expect_counter(CNT_CAP_EXPIRIES, expiries + expected, {what, ": locks after the entry"});
@@ -650,9 +656,9 @@ package rz_tb_cap_test_pkg;
     task test_rewrite_under_traffic(int mode);
       cfg_t   cfg;
       cfg_t   next;
-      int     order     [REGISTER_COUNT];
-      int     ups       [REGISTER_COUNT];
-      int     downs     [REGISTER_COUNT];
+      int     order           [REGISTER_COUNT];
+      int     ups             [REGISTER_COUNT];
+      int     downs           [REGISTER_COUNT];
       int     boundary_writes;
       longint frame_at;
       bit     up;
@@ -709,10 +715,11 @@ package rz_tb_cap_test_pkg;
       end
       foreach (ups[r]) begin
         if (ups[r] == 0 || downs[r] == 0)
-          $fatal(1, "%s rewritten %0d times up and %0d times down", register_name(r), ups[r],
-                 downs[r]);
-        result($sformatf("rewrites_%s", register_name(r)), $sformatf("%0d up, %0d down", ups[r],
-                                                                      downs[r]));
+          $fatal(
+              1, "%s rewritten %0d times up and %0d times down", register_name(r), ups[r], downs[r]
+          );
+        result($sformatf("rewrites_%s", register_name(r)), $sformatf(
+               "%0d up, %0d down", ups[r], downs[r]));
       end
       figure("rewrites_in_boundary_cycle", $sformatf("%0d", boundary_writes));
       wait_frames(3);

@@ -57,7 +57,7 @@ module rz_tb_trace
   logic   [N_PORTS-1:0] resync_last;
   logic   [N_PORTS-1:0] tvalid_last;
   logic   [N_PORTS-1:0] taken_last;
-  longint               first_cycle    [N_PORTS];
+  longint               first_cycle       [N_PORTS];
   logic                 cmd_valid_last;
   logic                 cmd_taken_last;
   longint               sampled_cycle = 0;
