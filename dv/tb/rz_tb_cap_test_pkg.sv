@@ -54,13 +54,13 @@ package rz_tb_cap_test_pkg;
 
     // Grant runs seen at the ports, one per input: consecutive grants to one output
     bit     tracking;
-    int     held_before      [MAX_PORTS] [MAX_PORTS];
-    longint grants_before    [MAX_PORTS];
-    int     run_output       [MAX_PORTS];
-    int     run_length       [MAX_PORTS];
-    longint run_first_slot   [MAX_PORTS];
-    longint last_grant_slot  [MAX_PORTS];
-    longint grants_counted   [MAX_PORTS];
+    int     held_before        [MAX_PORTS] [MAX_PORTS];
+    longint grants_before      [MAX_PORTS];
+    int     run_output         [MAX_PORTS];
+    int     run_length         [MAX_PORTS];
+    longint run_first_slot     [MAX_PORTS];
+    longint last_grant_slot    [MAX_PORTS];
+    longint grants_counted     [MAX_PORTS];
     longint grants_from_slot;
 
     // Lock targets: once cap_now is set, every run must end after exactly
@@ -69,12 +69,18 @@ package rz_tb_cap_test_pkg;
     // change after gap_from_slot must come gap_expected slots after the last
     // grant.
     int     cap_now;
-    int     run_target       [MAX_PORTS];
+    int     run_target         [MAX_PORTS];
     longint expiries_seen;
     longint runs_ended;
     longint gap_from_slot;
     int     gap_expected;
     longint gaps_checked;
+
+    // Inputs at each applied cap: granted with a count at or above it, granted
+    // below it, or reconnecting with a new lock
+    longint locks_ended_at_cap;
+    longint locks_run_on;
+    longint locks_reconnecting;
 
     function new(virtual rz_tb_if vif, int n_ports, string test_name, string seed_name,
                  string result_path);
@@ -86,6 +92,9 @@ package rz_tb_cap_test_pkg;
       gap_from_slot = -1;
       gap_expected = 0;
       gaps_checked = 0;
+      locks_ended_at_cap = 0;
+      locks_run_on = 0;
+      locks_reconnecting = 0;
       grants_from_slot = 0;
     endfunction
 
@@ -222,7 +231,12 @@ package rz_tb_cap_test_pkg;
       int target;
       cap_now = cap;
       for (int i = 0; i < n_ports; i++) begin
-        if (last_grant_slot[i] != slot) continue;
+        if (last_grant_slot[i] != slot) begin
+          locks_reconnecting++;
+          continue;
+        end
+        if (run_length[i] >= cap) locks_ended_at_cap++;
+        else locks_run_on++;
         target = (run_length[i] > cap) ? run_length[i] : cap;
         if (run_target[i] > 0 && run_length[i] == run_target[i]) expiries_seen--;
         if (run_length[i] == target) expiries_seen++;
@@ -450,10 +464,17 @@ package rz_tb_cap_test_pkg;
       figure("lowered_cap", $sformatf("%0d", cap));
 
       // Cap rewritten up and down while locks run: a lock at or above the new
-      // cap ends at its next check, one below it runs on to the new cap
+      // cap ends at its next check, one below it runs on to the new cap. A cap
+      // of 1 and a raised cap come in every four rewrites, so that both cases
+      // are met.
+      locks_ended_at_cap = 0;
+      locks_run_on = 0;
+      locks_reconnecting = 0;
       for (int rewrite = 0; rewrite < CAP_REWRITES; rewrite++) begin
         int next_cap;
-        do next_cap = rng.range(1, 2 * CAP_FRAME_LEN); while (next_cap == cap_now);
+        if (rewrite % 4 == 0 && cap_now > 1) next_cap = 1;
+        else if (rewrite % 4 == 1) next_cap = rng.range(cap_now + 1, cap_now + 2 * CAP_FRAME_LEN);
+        else do next_cap = rng.range(1, 2 * CAP_FRAME_LEN); while (next_cap == cap_now);
         write_mid_frame(REG_SERVICE_CAP, 32'(next_cap), applied_at);
         wait_boundary_cycle(applied_at);
         boundary_slot = shared.abs_slot;
@@ -467,6 +488,16 @@ package rz_tb_cap_test_pkg;
       wait_slot_cycle(READ_AFTER_BOUNDARY);
       expect_counter(CNT_CAP_EXPIRIES, expiries + expiries_seen, "after the rewrites");
       expect_counter(CNT_RELEASES, releases + expiries_seen, "after the rewrites");
+      if (locks_ended_at_cap == 0 || locks_run_on == 0)
+        $fatal(
+            1,
+            "cap rewrites: %0d locks ended at a new cap and %0d ran on",
+            locks_ended_at_cap,
+            locks_run_on
+        );
+      figure("cap_rewrite_locks_ended", $sformatf("%0d", locks_ended_at_cap));
+      figure("cap_rewrite_locks_run_on", $sformatf("%0d", locks_run_on));
+      figure("cap_rewrite_locks_reconnecting", $sformatf("%0d", locks_reconnecting));
       figure("cap_locks_ended", $sformatf("%0d", runs_ended));
       figure("cap_expiries_seen", $sformatf("%0d", expiries_seen));
       figure("cap_gaps_checked", $sformatf("%0d", gaps_checked));
