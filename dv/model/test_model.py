@@ -362,6 +362,23 @@ def test_edrrm_cap_expiry():
     assert state.lock[0] == 1 and state.count[0] == 0 and state.out_ptr[1] == 0
 
 
+def test_edrrm_count_above_lowered_cap():
+    # counted 5 grants under a larger cap, the lock meets a cap of 2 at its
+    # next check and is released with a cap expiry (sections 9.2 and 14.4)
+    n = 4
+    state = rm.AsyncState(n)
+    state.in_state[0], state.lock[0], state.count[0] = rm.LOCKED, 1, 5
+    state.out_state[1] = rm.HELD
+    occ, rows = engine(n, {(0, 1): 5, (0, 2): 3})
+    requests, releases, expiries = rm.async_slot(
+        n, state, [1, -1, -1, -1], [False] * 8, occ, rows, {0: 1}, [0] * n, [0] * n, {}, 2, 0)
+    assert (releases, expiries) == (1, 1)
+    # pointer past output 1, so VOQ (0, 2) is asked for and granted
+    assert requests == [(0, 2)]
+    assert state.lock[0] == 2 and state.count[0] == 0
+    assert state.out_ptr[1] == 1 and state.out_ptr[2] == 0 and state.in_ptr[0] == 2
+
+
 def test_edrrm_early_search_and_switch():
     n = 4
     state = rm.AsyncState(n)
@@ -781,6 +798,36 @@ def test_busy_check_follows_raised_guard():
     early = busy_lines(lines, 166, 170, 6, 199, [boundary(13) + 2, boundary(16) + 2])
     assert len(busy_violations(early)) == 4
     assert busy_violations(busy_lines(lines, 166, 170, 6, 199, [boundary(17) + 2])) == []
+
+
+# A command accepted at slot 3 and acknowledged two cycles later, with
+# grants to its ports in the given slots. GUARD_LEN is given per cycle.
+def slot_busy_violations(grant_slots, guard_at):
+    lines = ["N 4", "RESET 0", f"RUN {RUN}"]
+    lines += [f"SLOT {boundary(s)} {s} {int(s % 4 == 1)}" for s in range(10)]
+    lines += [f"CMDV {boundary(3)} 0", f"CMD {boundary(3)} 0 0x1 0x1 0:0",
+              f"ACK {boundary(3) + 2} 0"]
+    lines += [f"GRANT {boundary(s) + 2} 0 0" for s in grant_slots]
+    trace = parse_lines(sorted_lines(lines + [f"END {boundary(10) - 1}"]))
+    return check_trace.busy_grant_violations(trace, guard_at)
+
+
+def test_busy_grants_follow_guard_at_each_boundary():
+    # L = 6 throughout: max(1, L - 1) = 5 boundaries, so slot 8 is the first
+    assert len(slot_busy_violations([7], lambda cycle: 6)) == 2
+    assert slot_busy_violations([8], lambda cycle: 6) == []
+
+    # L = 2 applied at the frame boundary of slot 5: that boundary cycle
+    # still needs 5, slot 6 needs 1 and has seen 3
+    def lowered(cycle):
+        return 6 if cycle <= boundary(5) else 2
+    assert len(slot_busy_violations([5], lowered)) == 2
+    assert slot_busy_violations([6], lowered) == []
+
+    # L = 6 applied at slot 4: that boundary cycle still needs 1 of L = 2
+    def raised(cycle):
+        return 2 if cycle <= boundary(4) else 6
+    assert slot_busy_violations([4], raised) == []
 
 
 def test_ack_timeout_rewrite_old_value_in_boundary_cycle():

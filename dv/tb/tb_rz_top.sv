@@ -10,6 +10,7 @@ module tb_rz_top;
   import rz_tb_seq_test_pkg::*;
   import rz_tb_err_test_pkg::*;
   import rz_tb_guard_test_pkg::*;
+  import rz_tb_cap_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -304,6 +305,7 @@ module tb_rz_top;
     rz_tb_env        shared;
     rz_tb_err_test   test;
     rz_tb_guard_test guard_test;
+    rz_tb_cap_test   cap_test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");
@@ -328,7 +330,10 @@ module tb_rz_top;
     if (is_guard_test(test_name)) begin
       guard_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
       test = guard_test;
-    end else test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
+    end else begin
+      cap_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
+      test = cap_test;
+    end
     test.run();
 
     // Cells still held go to the cell file
