@@ -158,8 +158,10 @@ only at N = 64, which is not instrumented (section 4.1).
        rewrite_under_traffic_greedy, rewrite_under_traffic_iter,
        rewrite_under_traffic_async; model test
        test_edrrm_count_above_lowered_cap
-     - c_async_lowered_cap, c_async_cap_expiry, c_guard_len_change,
-       c_frame_len_change
+     - c_async_lowered_cap by async_cap_lowered and
+       rewrite_under_traffic_async, c_async_cap_expiry by the asynchronous
+       runs, c_guard_len_change and c_frame_len_change by the
+       rewrite_under_traffic runs
    * - Registers, legality checks and interrupt
      - Top illegal_cfg, err_reports, regs_access, write_at_disable,
        cfg_error_count, reset_first_access
