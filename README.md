@@ -240,6 +240,9 @@ listed in the following table.
 | Snapshot hold seen at the ports, N = 16 | make test (every top test) | Holds of 2 to 8 cycles, every one ended with all inputs ready |
 | Error timing from the ports, N = 16 (section 11.4) | make test (top error_latency) | ERR_STATUS bit and error counter clear in cycle C + d - 1 and set in C + d, irq_o high from C + d + 1, with d = 3 for report and acknowledgment errors, the acknowledgment timeout and CFG at a write, and d = 2 for CFG at a frame boundary |
 | Sequencer requests meeting at slot and frame boundaries, N = 16 | make test (top resend_slot_end, resend_before_start, resend_window_full, guard_rewrite_boundary, ack_timeout_count, late_ack_superseded, ack_timeout_same_cycle) | Every test passes against the reference model |
+| A new L applied to a guard in progress, N = 16 | make test (top guard_lowered_in_progress, guard_raised_in_progress, guard_lowered_late_ack, guard_lowered_ack_at_frame, guard_raised_ack_at_frame, guard_raised_ack_in_time, guard_frame_len_in_progress) | Every busy exit and every late-acknowledgment verdict as section 10.1 gives it with L lowered and raised, including an acknowledgment in the frame boundary cycle, and every test passes against the reference model |
+| SERVICE_CAP lowered under running locks, N = 16 | make test (top async_cap_lowered, async_cap_lowered_exit) | Every lock at or above the new cap released with a cap expiry at its next check, later locks held to exactly SERVICE_CAP grants, and no release or cap expiry at a boundary that also leaves asynchronous mode, with the checkers bound. Passes against the reference model |
+| Frame-boundary registers rewritten under traffic, N = 16 | make test (top rewrite_under_traffic_greedy, rewrite_under_traffic_iter, rewrite_under_traffic_async) | All ten registers of section 11.2 rewritten 4 times up and 4 times down at random legal values in each mode, with the checkers bound and the trace checked by the reference model, no failure |
 | Full fabric command window, N = 64 | make test-long (top window_full) | 64 commands outstanding at the peak, each carrying one input, held over 131 slot boundaries with no 65th. They were acknowledged in order across the tag wrap with no error, and every input was granted its backlog 2,994 cycles after the last acknowledgment. Passes the reference model's trace check |
 | Iterative matcher worst latency, unit testbench | make test / make test-long | 22 cycles at N = 16, 44 (bound 48) at N = 64 over 545 matchings |
 | Greedy matcher worst latency with the sorter drain at its limit, unit testbench | make test / make test-long | 61 cycles at N = 16 (bound 112), 205 at N = 64 (target 256) |
@@ -247,7 +250,7 @@ listed in the following table.
 | Asynchronous round decision after the slot boundary | make test / make test-long (unit async_all) | B + 8 in every round (target 8 cycles), 1,029 rounds at N = 64 |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells. The polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
-| Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The manager's six runs are given in its own table |
+| Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The engine's harness lets SERVICE_CAP and THRESHOLD change at slot boundaries, and the sequencer's lets SLOT_LEN, K, L, m and ACK_TIMEOUT change at frame boundaries and while disabled, as section 11.2 applies them. The manager's six runs are given in its own table |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
 | Mutants | make mutants | 29 of the scheduler's 30 rows killed, and row 14 waived and proved equivalent. Every one of the line-card manager's 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn in their place, both from the ownership logic of rz_lc_buffer. rz_lc_regfile has no row |
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them. 38 of 38 cover points hit. N = 64 builds are not instrumented |
