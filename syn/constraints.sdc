@@ -24,9 +24,10 @@ set io_min_delay [expr {0.05 * $clk_period}]
 
 # rst_ni is a synchronous reset and is timed as the data input it is, with the
 # same budget as the other inputs. Before placement its net is unbuffered, so
-# the synthesis timing report gives its worst slack on a line of its own and
-# leaves it out of the path tables. From placement on, the net is buffered and
-# its paths are judged like any other.
+# the synthesis timing report adds an estimate of the buffered net to its
+# input delay, judges its paths on lines of their own and leaves them out of
+# the path tables. From placement on, the net is buffered and its paths are
+# judged like any other.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -clock core_clock -max $io_max_delay $data_inputs

@@ -95,13 +95,17 @@ if {$::env(DESIGN_NAME) eq "rz_top"} {
 
 set physical_masters [find_physical_only_masters]
 set physical_cells 0
+set cell_area 0.0
 foreach inst [[ord::get_db_block] getInsts] {
-  if {[[$inst getMaster] getName] in $physical_masters} {
+  set master [$inst getMaster]
+  if {[$master getName] in $physical_masters} {
     incr physical_cells
     continue
   }
   dict incr cell_count [unit_of [$inst getName]]
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight]}]
 }
+set cell_area [expr {$cell_area / pow([[ord::get_db_block] getDbUnitsPerMicron], 2)}]
 
 set registers [all_registers -cells]
 foreach register $registers {
@@ -147,10 +151,6 @@ if {$stage eq "synth"} {
 # -----------------------------------------------------------------------------
 # Synthesis timing at the slow corner
 # -----------------------------------------------------------------------------
-# The reset net is unbuffered before placement, so its worst slack is given on
-# its own line and its paths are then cut for the rest of this report only. The
-# SDC keeps them, and layout times them like any other input.
-#
 # OpenSTA gives each input delay a tag of its own, and seeding the tags of one
 # clock takes time that grows with the square of their number. A unit run can
 # have 90,000 input ports, so the inputs are timed in batches. The first pass
@@ -240,6 +240,98 @@ proc sdc_clock_edges {sdc_file} {
   return [list -period $period -waveform $waveform]
 }
 
+# -----------------------------------------------------------------------------
+# Reset at the slow corner
+# -----------------------------------------------------------------------------
+# Before placement the port net of rst_ni has no wire and no buffer, and the
+# port drives it ideally. Its paths are timed with an extra input delay that
+# stands for the buffered net of layout: a tree of the buffer and fanout that
+# reset_tree.py derives from the slow-corner Liberty, with as many stages as
+# reaching every load of the port net takes, and a wire repeated with the same
+# buffer. The port's slew is that of a tree stage. The logic after the port
+# net, with the buffers that synthesis put in, is timed as synthesized.
+#
+# The wire runs 1.5 sides of a square core at the flow's utilization. The port
+# is taken at the middle of one edge, so the farthest corner is one side across
+# and half a side along.
+set script_dir      [file dirname [file normalize [info script]]]
+set reset_wire_span 1.5
+
+proc reset_tree {} {
+  if {[info exists ::env(LAYER_PARASITICS_FILE)] && $::env(LAYER_PARASITICS_FILE) ne ""} {
+    set rc_file $::env(LAYER_PARASITICS_FILE)
+  } else {
+    set rc_file $::env(PLATFORM_DIR)/setRC.tcl
+  }
+  set figures [dict create]
+  foreach line [split [exec python3 $::script_dir/reset_tree.py --rc $rc_file \
+                         --dont-use $::env(DONT_USE_CELLS) {*}$::env(WC_LIB_FILES)] "\n"] {
+    if {[llength $line] != 2} {
+      error "reset_tree.py: unparsed line '$line'"
+    }
+    dict set figures {*}$line
+  }
+  foreach key {buffer fanout stage_delay stage_slew segment wire_delay} {
+    if {![dict exists $figures $key]} {
+      error "reset_tree.py gave no $key"
+    }
+  }
+  return $figures
+}
+
+proc time_reset {input_max_delay path_report} {
+  set tree [reset_tree]
+  set fanout [dict get $tree fanout]
+  set reset_port [get_ports rst_ni]
+  set loads [llength [[[[ord::get_db_block] findBTerm rst_ni] getNet] getITerms]]
+
+  set stages 0
+  for {set reach 1} {$reach < $loads} {set reach [expr {$reach * $fanout}]} {
+    incr stages
+  }
+  set core_side [expr {sqrt($::cell_area / ($::env(CORE_UTILIZATION) / 100.0))}]
+  set wire [expr {$::reset_wire_span * $core_side}]
+  set estimate [expr {$stages * [dict get $tree stage_delay] + $wire * [dict get $tree wire_delay]}]
+
+  say ""
+  say [format "reset tree %s, fanout %d per stage at %.1f ps and %.1f ps slew, wire at %.3f ps/um (repeated every %d um)" \
+         [dict get $tree buffer] $fanout [dict get $tree stage_delay] [dict get $tree stage_slew] \
+         [dict get $tree wire_delay] [dict get $tree segment]]
+  say [format "reset wire %.1f sides of a %.0f um core (%.0f um^2 of cells at %s %% utilization)" \
+         $::reset_wire_span $core_side $::cell_area $::env(CORE_UTILIZATION)]
+
+  set_input_delay -clock core_clock -max [expr {$input_max_delay + $estimate}] $reset_port
+  set_input_transition [dict get $tree stage_slew] $reset_port
+
+  file delete $path_report
+  set rows {}
+  foreach {class targets} [list "into flip-flops" [all_registers -data_pins] "to outputs" [all_outputs]] {
+    set slack [worst_slack -path_delay max -scenes WC -from $reset_port -to $targets]
+    lappend rows [list $class $loads $stages [expr {$stages * [dict get $tree stage_delay]}] \
+                    $wire [expr {$wire * [dict get $tree wire_delay]}] $estimate $slack]
+    if {$slack eq "none"} {
+      if {$class eq "into flip-flops"} {
+        fail "no path from rst_ni into a flip-flop"
+      }
+      continue
+    }
+    if {$slack < 0} {
+      fail "rst_ni $class misses setup at WC by [format %.1f [expr {-$slack}]] ps with the reset tree estimate"
+    }
+    report_checks -path_delay max -scenes WC -from $reset_port -to $targets \
+      -fields {fanout slew cap} -digits 1 >> $path_report
+  }
+
+  say ""
+  say [format "%-16s %7s %7s %8s %8s %8s %9s %9s" "rst_ni at WC" loads stages "tree ps" "wire um" "wire ps" \
+         "estimate" "slack ps"]
+  foreach row $rows {
+    say [format "%-16s %7d %7d %8.1f %8.0f %8.1f %9.1f %9s" {*}$row]
+  }
+  flush stdout
+  flush $::summary
+}
+
 if {$stage eq "synth"} {
   set sdc_file $::env(RESULTS_DIR)/1_synth.sdc
   set input_max_delay [sdc_input_delay $sdc_file max]
@@ -254,9 +346,12 @@ if {$stage eq "synth"} {
   unset_input_delay -clock core_clock $data_inputs
   puts "timing paths from flip-flops"
 
-  set reset_port [get_ports rst_ni]
-  set reset_slack [worst_slack -path_delay max -scenes WC -from $reset_port]
-  set_false_path -from $reset_port
+  time_reset $input_max_delay $path_report
+
+  # rst_ni has been judged against its estimate above. Its paths are cut for
+  # the rest of this report to keep them out of the path tables and the
+  # failing endpoints, which hold the other launches only.
+  set_false_path -from [get_ports rst_ni]
 
   # Paths from flip-flops
   group_path -name reg2reg -from [all_registers] -to [all_registers]
@@ -265,7 +360,7 @@ if {$stage eq "synth"} {
   set worst_to_port [collect_paths to_port core_clock]
   report_checks -path_delay max -scenes WC -path_group reg2reg \
     -group_path_count $path_count -endpoint_path_count 1 \
-    -fields {fanout} -digits 1 > $path_report
+    -fields {fanout} -digits 1 >> $path_report
   report_checks -path_delay max -scenes WC -path_group core_clock \
     -group_path_count $path_count -endpoint_path_count 1 \
     -fields {fanout} -digits 1 >> $path_report
@@ -331,7 +426,6 @@ if {$stage eq "synth"} {
   say "setup WC register to register [slack_text $worst_reg2reg] ps"
   say "setup WC register to output [slack_text $worst_to_port] ps"
   say "setup WC from input [slack_text $worst_from_port] ps ([llength $data_inputs] inputs in $batches batches)"
-  say "setup WC from rst_ni (unbuffered) $reset_slack ps"
 
   say ""
   say [format "%-18s %12s" unit "worst flop to flop"]
