@@ -13,9 +13,10 @@ section 11, wait bounds in section 14).
 This is release 1.0. The ID register reads 0x525A0100, version 1.0, every
 feature of the specification is present, and no known issue corrupts data or
 hangs the block. Every unit meets 425 MHz at N = 64 after synthesis (make
-synth-units), the N = 4 layout meets both corners with every net routed
-(make pnr), and its netlist passes make gate. The layout, the gate run and
-the synthesis of rz_regs predate the register unit's last change, in which
+synth-units) on every path but those from rst_ni, which miss in rz_voq_state
+against an estimate of the buffered reset net, the N = 4 layout meets both
+corners with every net routed (make pnr), and its netlist passes make gate.
+The layout and the gate run predate the register unit's last change, in which
 every error counter takes the counter clear at its cycle at the ports. The
 whole design at N = 64 is synthesized, but its flat timing does not fit in
 24 GB, and the timing over unit models (make synth) has only a partial
@@ -233,7 +234,7 @@ listed in the following table.
 | Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them. 38 of 38 cover points hit. N = 64 builds are not instrumented |
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
-| Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock, the least margin +351.2 ps (rz_voq_state, from inputs). See the table below |
+| Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock from its flip-flops and data inputs, the least margin +351.2 ps (rz_voq_state, from inputs). From rst_ni, against an estimate of the buffered reset net, rz_voq_state misses by 549.1 ps into flip-flops and 287.0 ps to outputs, and every other unit meets the clock, the least margin +138.8 ps (rz_weight_sorter, into flip-flops). See the tables below |
 | CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit f4e5e0d with an empty HOME: every one of 40 parts passed in 105 minutes (6,319 s), with a layout running on the other six cores. Later commits add the manager's top tests on the RAM macro models (229 processor seconds of build) and were not measured in a whole two-slot run. Eight job slots, clean clone of commit 2612541: every one of 40 parts passed in 29 minutes (1,757 s) |
 
 ## Timing at N = 64
@@ -242,10 +243,9 @@ make synth-units synthesizes each unit of the large build on its own, from the
 configuration and SDC of the whole design. The following table gives the unit
 results at the slow corner after synthesis, in picoseconds of setup slack
 against the 2,350 ps clock. Paths that cross a unit boundary are timed on each
-side against the SDC's port budget of 705 ps, and every input port is timed.
-Every row but rz_regs comes from this RTL, and the rz_regs row predates the
-register unit's change of the error counters' clear. The cell counts include
-every instance of a merged module.
+side against the SDC's port budget of 705 ps, and every input port is timed,
+rst_ni against an estimate of its buffered net (below). Every row comes from
+this RTL. The cell counts include every instance of a merged module.
 
 | Unit | Cells | Flip-flops | Register to register | Register to output | From inputs |
 |---|---|---|---|---|---|
@@ -255,10 +255,11 @@ every instance of a merged module.
 | rz_iter_matcher (64 rz_iter_select, mapped once) | 2,376,074 | 134,285 | +441.5 | +1545.7 | +1065.0 |
 | rz_async_engine (128 rz_rr_arbiter, mapped once) | 323,645 | 31,688 | +1440.6 | +1544.8 | +815.2 |
 | rz_reconfig_seq | 68,752 | 5,175 | +994.4 | +1365.6 | +400.6 |
-| rz_regs | 10,740 | 1,015 | +971.1 | +960.9 | +417.7 |
+| rz_regs | 10,796 | 1,015 | +1038.4 | +891.4 | +448.5 |
 
-Every unit meets the clock. The iterative matcher's worst path now starts at
-its phase register and ends in the first tree level of a selection. Its
+Every unit meets the clock on these paths. The iterative matcher's worst
+path now starts at its phase register and ends in the first tree level of a
+selection. Its
 earlier failure (-1601.6 ps) came from one LFSR register that drove about
 2,000 tree inputs, and each rz_iter_select now registers its own copy of the
 tie-break fields (design review D14).
@@ -269,6 +270,33 @@ build, which has no make target and was run once, found such paths from the
 active configuration through rz_voq_state to its key outputs and through
 rz_reconfig_seq to snap.mode, serve.req and the engine link (design review
 D15). These chains are timed only in the N = 4 layout.
+
+Before placement the port net of rst_ni has no wire and no buffer, so the
+report adds an estimate of the buffered net to the SDC's input delay of
+705 ps. The estimate is a tree of BUFx12f with a fanout of 9 per stage at
+40.5 ps a stage, with as many stages as reaching every load of the port net
+takes, and a wire of 1.5 sides of a square core at the flow's utilization of
+40 %, at 0.754 ps/µm with the buffer repeated every 95 µm. The buffer has the
+least delay per micron of repeated wire in the slow-corner Liberty, the
+fanout the least stage delay per e-fold of fanout, and the wire RC is the
+platform's. The logic after the port net, with the buffers that synthesis
+put in, is timed as synthesized. The following table gives the estimate and
+the worst setup slack from rst_ni at the slow corner, in picoseconds, where
+none means that no path from rst_ni reaches an output.
+
+| Unit | Loads of the port net | Stages | Wire (µm) | Estimate | Into flip-flops | To outputs |
+|---|---|---|---|---|---|---|
+| rz_voq_state | 71 | 2 | 1,264 | 1033.4 | -549.1 | -287.0 |
+| rz_weight_sorter | 132 | 3 | 1,418 | 1190.2 | +138.8 | none |
+| rz_greedy_matcher | 257 | 3 | 473 | 478.3 | +905.8 | none |
+| rz_iter_matcher | 2 | 1 | 1,255 | 986.3 | +204.9 | none |
+| rz_async_engine | 132 | 3 | 467 | 473.7 | +797.3 | none |
+| rz_reconfig_seq | 17 | 2 | 214 | 242.6 | +1114.5 | +493.2 |
+| rz_regs | 5 | 1 | 89 | 107.9 | +1204.8 | +606.0 |
+
+rz_voq_state misses on both path classes, as listed in the known issues. The
+estimate places each unit in a core of its own. In rz_top one reset net spans
+the whole core, with a longer wire (see the known issues).
 
 An earlier flat synthesis of the whole rz_top at N = 64, made before make
 synth timed unit models, completed in Yosys with 8,820,317 cells and
@@ -486,6 +514,35 @@ on the register file macro's write mask.
   the first attempt the model of rz_voq_state was written and linked, and
   the others were not finished. The unit results of make synth-units stand
   as the full-size timing.
+- At N = 64 rst_ni misses setup at the slow corner in rz_voq_state after
+  synthesis (make synth-units), against the estimate of the buffered reset
+  net, by 549.1 ps into flip-flops and by 287.0 ps to rep_resync_o. Inside
+  each rz_voq_row the reset is part of the accept term, because
+  report_ready_o contains rst_ni, so it heads about 25 gate levels of the
+  count and flag update. An accept term without rst_ni would leave the reset
+  only in the reset branch of each flip-flop, which already holds every
+  update while rst_ni is low. This change was not tried. The estimate alone
+  (1,033.4 ps) is more than the 940 ps that the two port budgets leave for
+  the paths to s_rep_tready_o and rep_resync_o, which section 12 of the
+  *Ritzville-OCS Interface Specification* requires in the same cycle as
+  rst_ni. These paths need the rst_ni pin beside the report channel's pins
+  with a branch of its own, because no RTL change shortens them while
+  section 12 asks for the same cycle.
+- The reset estimate places each unit in a square core of its own, with the
+  port at the middle of one edge. In rz_top one reset net spans the whole
+  core. The units' cells add up to 1,009,546 µm² at N = 64, a core side of
+  1,589 µm at 40 %, and over 1.5 sides the wire alone is 1,796 ps, which
+  with the input budget of 705 ps exceeds the 2,350 ps period by 151 ps.
+  Under this estimate the reset of the large build would need a registered
+  distribution, which the same-cycle outputs and the first-cycle acceptance
+  of section 12 rule out as specified. The estimate also charges each tree
+  stage for pin loads only, without the branch wires beside the path to the
+  farthest load, and it keeps the buffers that synthesis put in, which the
+  flow may resize or remove.
+- The line-card manager's unit runs (make synth-lc-units) use the same
+  report, which now judges rst_ni against the reset estimate, and they have
+  not been repeated since. The manager's unit figures predate the reset
+  check.
 - The flow passes N_PORTS to a unit synthesized on its own as a top
   parameter, and with the slang front end the unit keeps its default of 64.
   make synth and make synth-units therefore synthesize every unit at N = 64
