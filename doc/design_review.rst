@@ -479,6 +479,18 @@ Specification.
        guard_lowered_late_ack, guard_lowered_ack_at_frame,
        guard_raised_ack_at_frame, guard_raised_ack_in_time,
        guard_frame_len_in_progress; model unit tests of the busy check
+   * - D27
+     - The synthesis report at N = 64 measured the slack from rst_ni, then set
+       a false path from it before collecting violators, so no run judged the
+       reset into the 518,000 flip-flops of the four large units or its
+       paths to s_rep_tready_o and rep_resync_o, which section 12 requires
+       low in the same cycle.
+     - Medium
+     - The report adds an estimate of the buffered reset net to the input
+       delay of rst_ni, times it into flip-flops and to outputs, and fails
+       on negative slack. rz_voq_state misses on both, as listed in the
+       known issues of the README. No RTL was changed.
+     - make synth-units (report of each unit)
 
 3 Line-Card VOQ Manager
 =======================
