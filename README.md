@@ -648,6 +648,27 @@ on the register file macro's write mask.
   unit's flood test, so a more adverse pattern could exceed it. These seeds
   ran outside make test, whose list runs the flood test once, on the small
   build.
+- The checks of a register rewritten under traffic have these limits. The
+  directed service cap tests run every input in lockstep, so locks with
+  counts on both sides of a lowered cap at one boundary occur only in
+  rewrite_under_traffic_async, where the reference model and the rematch
+  monitor judge them. The rewrite runs acknowledge every command two cycles
+  after its acceptance and rewrite neither MODE, ENABLE nor illegal values,
+  and the wait bound of section 14, which assumes a constant configuration,
+  is not checked in them. The directed guard tests use full-mask resends
+  accepted at a boundary, and partial commands, ports on different tags and
+  an L change in asynchronous mode meet only in the random traffic of
+  kl_rewrite and the rewrite runs. The top testbench's fabric model checks
+  the crossing of a cell against the smaller of the old and new L, which is
+  looser than section 10.1 under a raised L. Section 11.5 gives no read
+  delay for RELEASES and CAP_EXPIRIES, and the tests read them 10 or more
+  cycles after the serve cycle.
+- No assertion of rz_async_engine_checker reads THRESHOLD or AGE_LIMIT, so
+  the early search and urgent precedence under a rewrite are judged only by
+  the engine's unit model, the rematch monitor and the reference model. The
+  sequencer's proof harness does not check the late-acknowledgment and
+  timeout errors under a changing L or ACK_TIMEOUT, and only the unit
+  testbench's model checks them.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
