@@ -133,7 +133,10 @@ only at N = 64, which is not instrumented (section 4.1).
      - Unit seq_all; top greedy_basic
      - c_all_granted, c_late_matching
    * - K or L rewritten mid-frame
-     - Unit seq_all; top kl_rewrite
+     - Unit seq_all (with its guard_rewrites scenario, L, K and SLOT_LEN
+       rewritten 120 times with late acknowledgments); top kl_rewrite,
+       rewrite_under_traffic_greedy, rewrite_under_traffic_iter,
+       rewrite_under_traffic_async
      - c_frame_len_change, c_guard_len_change
    * - A new L applied at a frame boundary to a guard in progress: the exit
        from the busy state and the lateness of an acknowledgment before, in
