@@ -37,6 +37,9 @@ Where the specification leaves a point open, the model reads it as follows.
   frame boundary the set applied there. Every rule evaluated at a frame
   boundary uses the set applied there.
 * A serve needs both the input and its connected output out of the busy state.
+* An ENABLE that becomes active in a slot boundary cycle makes that boundary
+  a frame boundary. One written in the last cycle of a slot is active only
+  after the next boundary, which stays disabled.
 * A frame boundary that clears ENABLE raises frame_start_o, counts as a frame,
   applies the matching of the frame it ends and drops asynchronous locks.
   Enabling with MODE = 2 enters asynchronous mode.
@@ -1785,7 +1788,9 @@ class Model:
     def _boundary(self, c, cmdv_events):
         self._record_boundary(c)
         t = self.slot
-        before = self.active
+        # A write while disabled is active two cycles after it completes, so
+        # an ENABLE written in the last cycle of a slot misses this boundary
+        before = self._at(self.active_line, c)
         frame = False
         if before.enable:
             if not self.frames_running:

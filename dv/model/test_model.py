@@ -1478,3 +1478,50 @@ def test_hand_trace_damage_is_caught(path):
     damaged[outputs[-1]] = " ".join(fields)
     model = rm.Model(parse_lines(damaged)).run()
     assert not model.passed()
+
+
+def reenable_lines(offset):
+    """ENABLE set again inside the slot whose frame boundary cleared it.
+
+    Asynchronous frames start at slot 4, and inputs 1 and 2 lock outputs 1
+    and 2 as in switch_lines. CTRL = 0x4 written in cycle 100 is applied at
+    the frame boundary of slot 12, which drops the locks and whose slot serves
+    nothing and runs no round. Input 0, idle and disconnected, receives a
+    cell for output 3 in the serve cycle of slot 12, and CTRL = 0x5 completes
+    offset cycles after that boundary."""
+    lines = preamble(4, ctrl=0x5)
+    lines += [rep(62, 1, rm.KIND_ARRIVAL, 1, 50), rep(63, 2, rm.KIND_ARRIVAL, 2, 50),
+              f"ACK {boundary(6) + 3} 1", "W 100 0x008 0x4 0xf",
+              rep(boundary(12) + 1, 0, rm.KIND_ARRIVAL, 3, 5),
+              f"W {boundary(12) + offset} 0x008 0x5 0xf", f"END {boundary(22)}"]
+    return lines
+
+
+@pytest.mark.parametrize("offset", [0, 1, 3, 8, 13, 14, 15])
+def test_enable_inside_disabled_slot(offset):
+    # The write is active two cycles after it completes (section 11.2), and
+    # the first boundary from then on starts a frame (section 3.1): slot 13,
+    # or slot 14 for a write in the last cycle of slot 12. That boundary
+    # enters asynchronous mode with 1 and 2 locked to their connections
+    # (section 9.1). Its round locks input 0 to output 3, which is connected
+    # at the next boundary and sent at the one after. A round in a disabled
+    # slot would have sent it a slot earlier.
+    start = 13 if offset <= SLOT - 2 else 14
+    model = run_free(reenable_lines(offset))
+    frames = [c for c, _, _, frame in predicted(model, "SLOT") if frame]
+    assert frames == [boundary(4), boundary(12), boundary(start), boundary(start + 8)]
+    grants = [(c, i, j) for c, _, i, j in predicted(model, "GRANT")]
+    assert not [g for g in grants if boundary(12) <= g[0] < boundary(start)]
+    assert [(i, j) for c, i, j in grants if c == boundary(start) + 2] == [(1, 1), (2, 2)]
+    commands = predicted(model, "CMD")
+    assert commands[2:] == [(boundary(start + 2), "CMD", 2, 0x1, 0x8, {0: 3, 1: 1, 2: 2})]
+    assert model.read_values(boundary(start) - 1, rm.REG_COUNTERS + 4 * rm.CNT_RELEASES) == {0}
+
+
+def test_enable_kept_runs_round_in_slot_12():
+    # Without the disable the round of slot 12 sees the cell of its serve
+    # cycle and input 0 goes out one slot earlier than in the cases above
+    lines = [line for line in reenable_lines(3) if not line.startswith("W 100 ")
+             and not line.startswith(f"W {boundary(12) + 3} ")]
+    commands = predicted(run_free(lines), "CMD")
+    assert commands[2:] == [(boundary(14), "CMD", 2, 0x1, 0x8, {0: 3, 1: 1, 2: 2})]

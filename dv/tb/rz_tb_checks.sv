@@ -272,7 +272,11 @@ module rz_tb_checks
     // Frame boundary
     boundaries_in_frame++;
     either = 0;
-    if (frame_pending) begin
+    if (frame_pending && cycle < enable_cycle) begin
+      // An ENABLE written in the last cycle of a slot is active only from
+      // the cycle after this boundary, so the frame starts one slot later
+      expect_frame = 0;
+    end else if (frame_pending) begin
       expect_frame = 1;
       either = (cycle == enable_cycle);
     end else begin
