@@ -150,6 +150,13 @@ only at N = 64, which is not instrumented (section 4.1).
    * - Mode switch under traffic
      - Unit seq_all; top mode_switch
      - c_mode_switch
+   * - ENABLE set again inside the slot whose frame boundary cleared it, in
+       asynchronous and greedy frame mode, with the write completing from
+       the boundary cycle to the last cycle of that slot
+     - Top reenable_in_disabled_slot_async, reenable_in_disabled_slot_greedy;
+       model tests test_enable_inside_disabled_slot,
+       test_enable_kept_runs_round_in_slot_12
+     - None defined
    * - Registers, legality checks and interrupt
      - Top illegal_cfg, err_reports, regs_access, write_at_disable,
        cfg_error_count, reset_first_access

@@ -6,6 +6,7 @@ dv/tb/rz_tb_flag_test_pkg.sv
 dv/tb/rz_tb_seq_test_pkg.sv
 dv/tb/rz_tb_err_test_pkg.sv
 dv/tb/rz_tb_guard_test_pkg.sv
+dv/tb/rz_tb_enable_test_pkg.sv
 dv/tb/rz_tb_apb.sv
 dv/tb/rz_tb_line_card.sv
 dv/tb/rz_tb_fabric.sv

@@ -10,6 +10,7 @@ module tb_rz_top;
   import rz_tb_seq_test_pkg::*;
   import rz_tb_err_test_pkg::*;
   import rz_tb_guard_test_pkg::*;
+  import rz_tb_enable_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -304,6 +305,7 @@ module tb_rz_top;
     rz_tb_env        shared;
     rz_tb_err_test   test;
     rz_tb_guard_test guard_test;
+    rz_tb_enable_test enable_test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");
@@ -325,6 +327,10 @@ module tb_rz_top;
       end
     join_none
 
+    if (is_enable_test(test_name)) begin
+      enable_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
+      test = enable_test;
+    end else
     if (is_guard_test(test_name)) begin
       guard_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
       test = guard_test;
