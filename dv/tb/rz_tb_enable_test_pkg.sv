@@ -146,15 +146,19 @@ package rz_tb_enable_test_pkg;
     // -------------------------------------------------------------------------
     // T - 3 is the last offset whose write is active inside the slot, T - 2
     // becomes active in the boundary cycle F + T, and T - 1 only after it.
-    // The heavy load keeps most connected VOQs busy, the light one leaves
-    // some empty for the lock checks after the restart. The boundary cycle
-    // itself, offset 0, runs last, because a failure of the round scoreboard
-    // there would leave it out of step for every later case.
+    // Heavy uniform traffic keeps most connected VOQs busy, light traffic
+    // leaves some empty for the lock checks after the restart, and diagonal
+    // traffic keeps the connections, so that unbusy connected ports would
+    // be served in the disabled slot. The boundary cycle itself, offset 0,
+    // runs last, because a failure of the round scoreboard there would
+    // leave it out of step for every later case.
     task test_reenable(int mode);
-      cfg_t cfg;
-      int   slot_len;
-      int   offsets [6];
-      int   percents[2] = '{90, 30};
+      cfg_t     cfg;
+      int       slot_len;
+      int       offsets  [6];
+      real      loads    [3] = '{0.9, 0.3, 0.8};
+      pattern_e patterns [3] = '{PATTERN_UNIFORM, PATTERN_UNIFORM, PATTERN_DIAGONAL};
+      string    names    [3] = '{"uniform_90", "uniform_30", "diagonal_80"};
       bring_up();
       cfg = small_config(mode, WEIGHT_LENGTH);
       cfg.threshold = 16'd3;
@@ -166,15 +170,15 @@ package rz_tb_enable_test_pkg;
 
       slot_len = int'(shared.active_cfg.slot_len);
       offsets = '{1, 3, 8, slot_len - 3, slot_len - 2, slot_len - 1};
-      foreach (percents[p]) begin
-        set_traffic(real'(percents[p]) / 100.0, PATTERN_UNIFORM, 10);
+      foreach (loads[p]) begin
+        set_traffic(loads[p], patterns[p], 10);
         wait_frames(FRAMES_BETWEEN);
         foreach (offsets[k]) begin
-          reenable_case(offsets[k], $sformatf("load_%0d_offset_%0d", percents[p], offsets[k]));
+          reenable_case(offsets[k], $sformatf("%s_offset_%0d", names[p], offsets[k]));
           wait_frames(FRAMES_BETWEEN);
         end
       end
-      reenable_case(0, $sformatf("load_%0d_offset_0", percents[1]));
+      reenable_case(0, $sformatf("%s_offset_0", names[2]));
       wait_frames(FRAMES_BETWEEN);
       finish_run();
     endtask
