@@ -165,6 +165,13 @@ only at N = 64, which is not instrumented (section 4.1).
        rewrite_under_traffic_async, c_async_cap_expiry by the asynchronous
        runs, c_guard_len_change and c_frame_len_change by the
        rewrite_under_traffic runs
+   * - ENABLE set again inside the slot whose frame boundary cleared it, in
+       asynchronous and greedy frame mode, with the write completing from
+       the boundary cycle to the last cycle of that slot
+     - Top reenable_in_disabled_slot_async, reenable_in_disabled_slot_greedy;
+       model tests test_enable_inside_disabled_slot,
+       test_enable_kept_runs_round_in_slot_12
+     - None defined
    * - Registers, legality checks and interrupt
      - Top illegal_cfg, err_reports, regs_access, write_at_disable,
        cfg_error_count, reset_first_access
