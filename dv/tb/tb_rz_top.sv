@@ -296,14 +296,14 @@ module tb_rz_top;
   // Test selection
   // ---------------------------------------------------------------------------
   initial begin
-    string           test_name;
-    string           seed_name;
-    string           trace_path;
-    string           cell_path;
-    string           result_path;
-    longint          watchdog_cycles;
-    longint unsigned seed_value;
-    rz_tb_env        shared;
+    string            test_name;
+    string            seed_name;
+    string            trace_path;
+    string            cell_path;
+    string            result_path;
+    longint           watchdog_cycles;
+    longint unsigned  seed_value;
+    rz_tb_env         shared;
     rz_tb_err_test    test;
     rz_tb_guard_test  guard_test;
     rz_tb_cap_test    cap_test;
