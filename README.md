@@ -507,9 +507,10 @@ the present RTL and passed (see the measured results).
 
 Each line gives the issue and its reason. Tests marked known_issue in the test
 lists run in CI and are reported, and their failure does not fail the run.
-One is listed, buffer_hazards_macro_mask (see the register file below). No
-known issue corrupts data or hangs either block under the stated assumption
-on the register file macro's write mask.
+Two are listed, reenable_in_disabled_slot_async (see ENABLE set again
+below) and buffer_hazards_macro_mask (see the register file below). No known
+issue corrupts data or hangs either block under the stated assumption on the
+register file macro's write mask.
 
 - The whole-design timing of the large build over unit timing models (make
   synth) has no complete figure after two attempts. OpenSTA's
@@ -648,6 +649,18 @@ on the register file macro's write mask.
   unit's flood test, so a more adverse pattern could exceed it. These seeds
   ran outside make test, whose list runs the flood test once, on the small
   build.
+- ENABLE set again in asynchronous mode inside the slot whose frame boundary
+  cleared it (top reenable_in_disabled_slot_async, known_issue). The
+  engine's link to the sequencer becomes active, and the locks are loaded
+  from the connections, in the cycle in which the write becomes active, and
+  not at the next frame boundary where section 9.1 enters asynchronous mode.
+  The slot timer keeps that slot live after the boundary that cleared
+  ENABLE. The ports match the reference model in every case of the test,
+  because the map cannot change before that boundary. With the write
+  completing in the boundary cycle itself, activation falls in the cycle of
+  the serve result, and the rematch monitor, which reads the engine link
+  inside the block, expects a round that the engine does not decide and
+  stops the test. The greedy variant passes.
 - The checks of a register rewritten under traffic have these limits. The
   directed service cap tests run every input in lockstep, so locks with
   counts on both sides of a lowered cap at one boundary occur only in
