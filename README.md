@@ -654,8 +654,8 @@ register file macro's write mask.
   engine's link to the sequencer becomes active, and the locks are loaded
   from the connections, in the cycle in which the write becomes active, and
   not at the next frame boundary where section 9.1 enters asynchronous mode.
-  The slot timer keeps that slot live after the boundary that cleared
-  ENABLE. The ports match the reference model in every case of the test,
+  The slot timer marks that slot live from the ENABLE still active in its
+  boundary cycle, so the slot counts as live again once ENABLE returns. The ports match the reference model in every case of the test,
   because the map cannot change before that boundary. With the write
   completing in the boundary cycle itself, activation falls in the cycle of
   the serve result, and the rematch monitor, which reads the engine link
