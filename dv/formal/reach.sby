@@ -3,6 +3,11 @@
 # =============================================================================
 # Every cover must be reached from reset within the depth. An unreached cover
 # means a proof above it may hold vacuously, so it fails the run.
+#
+# The timeouts are wall time and only catch a hung solver. The sequencer
+# covers need about 200 processor seconds since its configuration may
+# change, and on two cores shared with the N = 64 build that can exceed
+# 480 s of wall time.
 
 [tasks]
 greedy
@@ -16,7 +21,8 @@ flag
 
 [options]
 mode cover
-timeout 480
+~seq: timeout 480
+seq: timeout 1800
 greedy: depth 32
 iter: depth 12
 async: depth 36

@@ -34,7 +34,7 @@ repository root. Each run writes its SymbiYosys folder and log under the build
 folder, and `summary.txt` there lists the status and wall time of every run.
 The target fails unless every run reports PASS. A counterexample, an
 inconclusive induction (UNKNOWN), a timeout (480 s, and 1,800 s for
-lc_top.report_turnover), a tool error and a
+lc_top.report_turnover and reach.seq), a tool error and a
 missing status all count as failures. The runs of known issues (KNOWN in the
 Makefile) are reported in `summary.txt` with their status, and they fail the
 target only when they end without a PASS or FAIL verdict.
@@ -197,8 +197,9 @@ constant configuration just before the change.
 | permutation.seq | 2 | 3 |
 | reach.seq | 112 | 279 |
 
-reach.seq used 205 s of processor time, against its limit of 480 s of wall
-time. The machine was more heavily loaded during the second set.
+reach.seq used 205 s of processor time. Its wall-time limit is 1,800 s,
+because on two cores shared with the N = 64 build that much processor time
+can take more than 480 s of wall time. The machine was more heavily loaded during the second set.
 
 reach.regs has since moved from bitwuzla to yices, which needed less
 processor time for this cover in two runs of each solver. With
