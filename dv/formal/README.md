@@ -199,7 +199,8 @@ constant configuration just before the change.
 
 reach.seq used 205 s of processor time. Its wall-time limit is 1,800 s,
 because on two cores shared with the N = 64 build that much processor time
-can take more than 480 s of wall time. The machine was more heavily loaded during the second set.
+can take more than 480 s of wall time. The machine was more heavily loaded
+during the second set.
 
 reach.regs has since moved from bitwuzla to yices, which needed less
 processor time for this cover in two runs of each solver. With
