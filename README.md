@@ -165,38 +165,29 @@ processor seconds. The runner's wall-clock limits of 90 minutes per run, per
 mutant row and per equivalence run only catch a hung simulator, far above the
 longest measured run. The testbench's cycle watchdog is the limit of a test.
 
-Under two job slots (taskset -c 0,1) a clean clone of commit f4e5e0d with an
-empty HOME passed every one of its 40 parts in 105 minutes (6,319 s). A
-layout and other builds ran on the other six cores of the machine for the
-whole run. The run used about 12,300 processor seconds, 97 % of the two
-cores, so its time follows the processor time of its parts. The ten longest
-parts in processor seconds are listed in the following table.
+A clean clone of commit 0f60822 with an empty HOME passed every one of its
+40 parts under eight job slots in 22 minutes (1,299 s), using 9,887
+processor seconds (user and system time of the whole `.ci/run`, measured
+with /usr/bin/time). A run that keeps two cores busy, as the two-slot run
+of commit f4e5e0d did (97 % of both), would take about 85 minutes at the
+same speed per core. No two-slot run of this tree was made. The later
+commits change only documents and the wall-time limit of reach.seq. The
+longest parts in processor seconds are listed in the following table.
 
 | Part | Processor seconds | Wall seconds |
 |---|---|---|
-| N = 64 top testbench build | 2,214 | 1,953 |
-| Proof runs (formal-proofs), of which lc_top.report_turnover 856 | 2,150 | 2,626 |
-| mutant-equivalence | 518 | 407 |
-| Verilator lint of the N = 64 build with checkers | 480 | 511 |
-| Verilator lint of the N = 64 build | 410 | 447 |
-| N = 16 top testbench build | 394 | 390 |
-| N = 4 system testbench build | 393 | 373 |
-| target_greedy_latency at N = 64 | 356 | 356 |
-| target_iter_throughput at N = 64 | 325 | 325 |
-| target_greedy_throughput and target_async_rematch at N = 64 | 323 each | 323 each |
+| Proof runs (formal-proofs), the longest lc_top.report_turnover (373 s of wall time), reach.seq (207 s) and reach.regs (141 s) | 1,692 | 688 |
+| N = 64 top testbench build | 1,534 | 825 |
+| mutant-equivalence | 356 | 113 |
+| Target runs at N = 64 (five, one process each) | about 1,244 | 1,244 |
+| Verilator lint of the N = 64 build with checkers | 224 | 272 |
+| Verilator lint of the N = 64 build | 179 | 228 |
 
-Later commits change the ownership writes of rz_lc_buffer, add the formal
-helpers of that change and add three top tests of the manager on the RAM
-macro models, whose build took 229 processor seconds. No whole two-slot run
-of the final tree was made. On all eight cores (eight job slots) a clean
-clone of commit 2612541, which holds those changes, passed every one of its
-40 parts in 29 minutes (1,757 s) with an empty HOME, using about 12,200
-processor seconds. Four proof runs of another build shared the machine for
-its first half. Later changes of CI are the engine of the cover
-reach.regs, run on its own with make formal, the lint passes and the file
-groups. These two were measured part by part on a shared machine, one run
-each, and not in a whole CI run. The processor seconds of the parts that
-they change are listed in the following table.
+The two-slot run of commit f4e5e0d passed in 105 minutes (6,319 s) using
+about 12,300 processor seconds, with a layout on the other six cores of its
+machine. Since then the lint passes and the file groups have taken off
+processor time in the parts that they change, as listed in the following
+table, where each figure comes from one run of the part on a shared machine.
 
 | Part | Before | After |
 |---|---|---|
@@ -258,7 +249,7 @@ listed in the following table.
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock from its flip-flops and data inputs, the least margin +351.2 ps (rz_voq_state, from inputs). From rst_ni, against an estimate of the buffered reset net, rz_voq_state misses by 549.1 ps into flip-flops and 287.0 ps to outputs, and every other unit meets the clock, the least margin +138.8 ps (rz_weight_sorter, into flip-flops). See the tables below |
-| CI | .ci/run | Two job slots (taskset -c 0,1), clean clone of commit f4e5e0d with an empty HOME: every one of 40 parts passed in 105 minutes (6,319 s), with a layout running on the other six cores. Later commits add the manager's top tests on the RAM macro models (229 processor seconds of build) and were not measured in a whole two-slot run. Eight job slots, clean clone of commit 2612541: every one of 40 parts passed in 29 minutes (1,757 s) |
+| CI | .ci/run | Eight job slots, clean clone of commit 0f60822 with an empty HOME: every one of 40 parts passed in 22 minutes (1,299 s), using 9,887 processor seconds, about 85 minutes on two fully used cores of the same speed. The last two-slot run (taskset -c 0,1), of commit f4e5e0d, passed in 105 minutes (6,319 s) using about 12,300 processor seconds. No two-slot run of this tree was made |
 
 ## Timing at N = 64
 
@@ -576,12 +567,11 @@ register file macro's write mask.
   unit (design review D15). They are timed only in the N = 4 layout, and no
   multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- CI on two cores was measured on commit f4e5e0d (105 minutes, 15 minutes
-  under the limit of 120). Later commits add about 250 processor seconds, or
-  about 2 minutes on two cores, and the lint passes and file groups take off
-  about 550 in the parts measured. No whole two-slot run of the final tree
-  was made. The run is processor-bound, so a slower machine shrinks the
-  margin in proportion.
+- CI on two cores was last measured on commit f4e5e0d (105 minutes, under
+  the limit of 120). The present tree used 9,887 processor seconds in an
+  eight-slot run, about 85 minutes on two fully used cores of that machine's
+  speed, and no two-slot run of it was made. The run is processor-bound, so a
+  slower machine shrinks the margin in proportion.
 - Line-card manager: make pnr-lc of the layout build misses on the present
   RTL, by 19.7 ps of setup at WC and 4.0 ps of hold at BC, with every net
   routed and no DRC violation. It is the second layout attempt. The first,
