@@ -345,7 +345,7 @@ Measure                 Points              Before exclusions   Target
 ======================  ==================  ==================  ===============
 Line                    306 of 306, 100 %   306 of 312, 98.1 %  90 %
 Branch                  321 of 321, 100 %   321 of 322, 99.7 %  90 %
-Cover points            38 of 38 hit        38 of 38 hit        Every one
+Cover points            39 of 39 hit        39 of 39 hit        Every one
 ======================  ==================  ==================  ===============
 
 Every unit reaches 100 % of its line and branch points after the exclusions.

@@ -245,7 +245,7 @@ listed in the following table.
 | Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The engine's harness lets SERVICE_CAP and THRESHOLD change at slot boundaries, and the sequencer's lets SLOT_LEN, K, L, m and ACK_TIMEOUT change at frame boundaries and while disabled, as section 11.2 applies them. The manager's six runs are given in its own table |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
 | Mutants | make mutants | 29 of the scheduler's 30 rows killed, and row 14 waived and proved equivalent. Every one of the line-card manager's 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn in their place, both from the ownership logic of rz_lc_buffer. rz_lc_regfile has no row |
-| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them. 38 of 38 cover points hit. N = 64 builds are not instrumented |
+| Coverage, lines and branches of the RTL (target 90 % each) | make coverage | Lines 100 % (306 of 306 Verilator points) and branches 100 % (321 of 321) after 3 listed exclusions of 7 points, 98.1 % and 99.7 % before them. 39 of 39 cover points hit. N = 64 builds are not instrumented |
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock from its flip-flops and data inputs, the least margin +351.2 ps (rz_voq_state, from inputs). From rst_ni, against an estimate of the buffered reset net, rz_voq_state misses by 549.1 ps into flip-flops and 287.0 ps to outputs, and every other unit meets the clock, the least margin +138.8 ps (rz_weight_sorter, into flip-flops). See the tables below |
