@@ -6,7 +6,7 @@ package rz_tb_cap_test_pkg;
 
   import rz_tb_pkg::*;
   import rz_tb_test_pkg::*;
-  import rz_tb_err_test_pkg::*;
+  import rz_tb_guard_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
@@ -50,7 +50,7 @@ package rz_tb_cap_test_pkg;
     EXIT_GREEDY
   } exit_e;
 
-  class rz_tb_cap_test extends rz_tb_err_test;
+  class rz_tb_cap_test extends rz_tb_guard_test;
 
     // Grant runs seen at the ports, one per input: consecutive grants to one output
     bit     tracking;

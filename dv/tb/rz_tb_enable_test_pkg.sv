@@ -6,24 +6,17 @@ package rz_tb_enable_test_pkg;
 
   import rz_tb_pkg::*;
   import rz_tb_test_pkg::*;
-  import rz_tb_err_test_pkg::*;
+  import rz_tb_cap_test_pkg::*;
 
   timeunit 1ns; timeprecision 100ps;
 
   // Frames run between two cases, so that locks and matchings are in use again
   localparam int FRAMES_BETWEEN = 3;
 
-  function automatic bit is_enable_test(string name);
-    case (name)
-      "reenable_in_disabled_slot_async", "reenable_in_disabled_slot_greedy": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
-  class rz_tb_enable_test extends rz_tb_err_test;
+  class rz_tb_enable_test extends rz_tb_cap_test;
 
     function new(virtual rz_tb_if vif, int n_ports, string test_name, string seed_name,
                  string result_path);

@@ -20,16 +20,6 @@ package rz_tb_guard_test_pkg;
   // Cycles taken by the shadow writes and the counter read before a resend
   localparam int SETUP_CYCLES = 16;
 
-  function automatic bit is_guard_test(string name);
-    case (name)
-      "guard_lowered_in_progress", "guard_raised_in_progress", "guard_lowered_late_ack",
-          "guard_lowered_ack_at_frame", "guard_raised_ack_at_frame", "guard_raised_ack_in_time",
-          "guard_frame_len_in_progress":
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Guard of one command, section 10.1
   // ---------------------------------------------------------------------------

@@ -304,10 +304,7 @@ module tb_rz_top;
     longint           watchdog_cycles;
     longint unsigned  seed_value;
     rz_tb_env         shared;
-    rz_tb_err_test    test;
-    rz_tb_guard_test  guard_test;
-    rz_tb_cap_test    cap_test;
-    rz_tb_enable_test enable_test;
+    rz_tb_enable_test test;
     shared = env();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
     if (!$value$plusargs("SEED=%s", seed_name)) $fatal(1, "+SEED=<name> is required");
@@ -329,16 +326,7 @@ module tb_rz_top;
       end
     join_none
 
-    if (is_enable_test(test_name)) begin
-      enable_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
-      test = enable_test;
-    end else if (is_guard_test(test_name)) begin
-      guard_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
-      test = guard_test;
-    end else begin
-      cap_test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
-      test = cap_test;
-    end
+    test = new(tb_if, N_PORTS, test_name, seed_name, result_path);
     test.run();
 
     // Cells still held go to the cell file
