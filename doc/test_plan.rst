@@ -588,6 +588,17 @@ buffer_hazards_macro_mask.
      - Small, amber_fox
      - An enqueue, a release and an APB write in the first cycle after reset
        (section 9)
+   * - reset_at_pause_rise
+     - Small, amber_fox
+     - Twenty resets first sampled at the edge that closes the cycle of a
+       pause_o rise and at each of the four edges after it, half of them with
+       one lossless group congested and half with a 16-cell pool whose
+       exhaustion raises eight bits in one cycle. Each offset meets both
+       configurations with a one-cycle reset and with one of 2 to 6 cycles.
+       The rise is sampled at the falling edge of its cycle, where the
+       earliest reset is driven. PAUSE_ASSERTIONS reads 0 in the first access
+       after each reset, and the counters match the testbench after a last
+       congested run (sections 4.6, 8.6 and 9)
    * - random_traffic
      - Small, amber_fox, cobalt_heron and quiet_river
      - Random class table, slot length, tready rate and release delay, and

@@ -943,6 +943,166 @@ task automatic test_reset_first_access();
 endtask
 
 // -----------------------------------------------------------------------------
+// Reset around a pause_o rise
+// -----------------------------------------------------------------------------
+localparam int PAUSE_RISE_LIMIT = 4000;
+localparam int PAUSE_RESET_OFFSETS = 5;
+localparam int PAUSE_RESET_ROUNDS = 4 * PAUSE_RESET_OFFSETS;
+
+// One lossless group fills half of a 64-cell pool alone
+task automatic pause_config_single();
+  set_shared(64);
+  set_min(0, 4);
+  set_headroom(0, (shared.pause_delay + 13) / 2 + 2);
+  set_class(0, 1, 0, ALPHA_ONE, 1);
+  set_enable(1);
+  traffic(100, 0, 0, 32'h1, 32'h1);
+endtask
+
+// With MIN 0 and ALPHA 8 the busy groups stay below their threshold until
+// the 16-cell pool is used up, and then every lossless group pauses at once,
+// the idle groups of class 1 included.
+task automatic pause_config_group();
+  set_shared(16);
+  for (int c = 0; c < 2; c++) begin
+    set_headroom(c, (shared.pause_delay + 13) / 2 + 2);
+    set_class(c, 1, 0, ALPHA_MAX_CODE, 1);
+  end
+  set_enable(1);
+  traffic(100, 0, 0, 32'h1, '1);
+endtask
+
+// Bits of pause_o that rise, sampled at the falling edge of their cycle.
+// The task returns at that falling edge, so that a reset driven at once is
+// sampled by the edge that closes the cycle of the rise.
+task automatic wait_pause_rise(output logic [N_PGS-1:0] rising, output longint rise_cycle);
+  logic [N_PGS-1:0] previous;
+  int               waited;
+  @(negedge clk);
+  previous = pause;
+  rising   = '0;
+  waited   = 0;
+  while (rising === '0 && waited < PAUSE_RISE_LIMIT) begin
+    @(negedge clk);
+    rising   = pause & ~previous;
+    previous = pause;
+    waited++;
+  end
+  rise_cycle = now();
+  if ($isunknown(rising)) shared.fail($sformatf("pause_o reads 0x%h", pause));
+  else if (rising === '0) shared.fail($sformatf("no pause_o rise in %0d cycles", waited));
+endtask
+
+// APB read whose setup phase is driven from the current edge, so that after
+// the edge that ends reset it is the first access the block can take
+task automatic read_first_access(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+  psel    <= 1'b1;
+  penable <= 1'b0;
+  paddr   <= addr;
+  pwrite  <= 1'b0;
+  pwdata  <= 32'd0;
+  pstrb   <= 4'd0;
+  pprot   <= 3'(rng.below(8));
+  @(posedge clk);
+  if (pause !== '0) shared.fail($sformatf("pause_o 0x%h in the first cycle after reset", pause));
+  penable <= 1'b1;
+  @(posedge clk);
+  if (pready !== 1'b1 || pslverr !== 1'b0)
+    shared.fail($sformatf("first access after reset: pready %b pslverr %b", pready, pslverr));
+  data = prdata;
+  psel    <= 1'b0;
+  penable <= 1'b0;
+endtask
+
+task automatic expect_counters_after_reset();
+  longint drops;
+  drops = 0;
+  foreach (shared.dropped_by_reason[r]) drops += shared.dropped_by_reason[r];
+  expect_counter(CNT_ENQUEUED, shared.admitted, "ENQUEUED after reset");
+  expect_counter(CNT_DROPPED, drops, "DROPPED after reset");
+  expect_counter(CNT_LOSSLESS_DROPS, shared.lossless_drops, "LOSSLESS_DROPS after reset");
+  expect_counter(CNT_DEQUEUED, shared.dequeued, "DEQUEUED after reset");
+  expect_counter(CNT_FLUSHED, shared.flushed, "FLUSHED after reset");
+  expect_counter(CNT_STALE_GRANTS, 0, "STALE_GRANTS after reset");
+  expect_counter(CNT_UNEXPECTED_GRANTS, 0, "UNEXPECTED_GRANTS after reset");
+  expect_counter(CNT_GRANT_OVERFLOWS, 0, "GRANT_OVERFLOWS after reset");
+  expect_counter(CNT_RELEASE_ERRORS, shared.release_errors, "RELEASE_ERRORS after reset");
+  expect_counter(CNT_PAUSE_ASSERTIONS, shared.pause_rises, "PAUSE_ASSERTIONS after reset");
+  expect_counter(CNT_CFG_ERRORS, 0, "CFG_ERRORS after reset");
+  for (int c = 0; c < N_CLASSES; c++)
+    expect_reg(class_drop_addr(c), shared.dropped_by_class[c], $sformatf(
+               "class %0d drops after reset", c));
+  expect_reg(LC_REG_ERR_STATUS, 0, "ERR_STATUS after reset");
+  expect_reg(LC_REG_FREE_CELLS, CELLS, "FREE_CELLS after reset");
+  expect_reg(LC_REG_SHARED_USED, 0, "SHARED_USED after reset");
+endtask
+
+// The rise shows in cycle t and is seen at its falling edge. The reset is
+// first sampled low at the edge that closes t + offset and stays low for hold
+// edges. With offset 0 it is driven at that falling edge, so the cycle that
+// shows the rise, and counts it, is a reset cycle.
+task automatic pause_reset_round(int round, bit group, int offset, int hold, output int bits);
+  logic   [N_PGS-1:0] rising;
+  longint             rise_cycle;
+  longint             reset_cycle;
+  logic   [     31:0] data;
+
+  // Congestion
+  if (group) pause_config_group();
+  else pause_config_single();
+  wait_pause_rise(rising, rise_cycle);
+  bits = $countones(rising);
+
+  // Reset
+  repeat (offset) @(posedge clk);
+  rst_n <= 1'b0;
+  shared.source_on = 0;
+  reset_cycle = now();
+  repeat (hold) @(posedge clk);
+  if (shared.lossless_drops != 0)
+    shared.fail($sformatf("round %0d: %0d lossless drops", round, shared.lossless_drops));
+  reset_books();
+  rst_n <= 1'b1;
+  $display("round %0d: pause_o bits 0x%h rose in cycle %0d, reset in cycles %0d to %0d", round,
+           rising, rise_cycle, reset_cycle, reset_cycle + hold - 1);
+
+  // No rise can show before classes are lossless again, so the counter
+  // reads 0 in every access from the first on
+  read_first_access(counter_addr(CNT_PAUSE_ASSERTIONS), data);
+  if (data !== 32'd0)
+    shared.fail($sformatf("round %0d: PAUSE_ASSERTIONS reads %0d after reset", round, data));
+  expect_counters_after_reset();
+  wait_resync();
+endtask
+
+task automatic test_reset_at_pause_rise();
+  logic   [N_PGS-1:0] rising;
+  longint             rise_cycle;
+  int                 offset;
+  int                 bits;
+  int                 several;
+
+  // Each configuration meets each offset once with a one-cycle reset and
+  // once with a longer one
+  several = 0;
+  for (int round = 0; round < PAUSE_RESET_ROUNDS; round++) begin
+    offset = (round / 2) % PAUSE_RESET_OFFSETS;
+    pause_reset_round(round, round % 2, offset, (round < PAUSE_RESET_ROUNDS / 2) ? 1 : 2 + offset,
+                      bits);
+    if (bits > 1) several++;
+  end
+  figure("reset_at_pause_rise_several_bits", $sformatf("%0d", several));
+  if (several == 0) shared.fail("no round reset after several pause_o bits rose together");
+
+  // Congestion after the last reset, judged by the end-of-test books
+  pause_config_group();
+  wait_pause_rise(rising, rise_cycle);
+  wait_cycles(2000);
+  finish_test();
+  figure("reset_at_pause_rise_final_rises", $sformatf("%0d", shared.pause_rises));
+endtask
+
+// -----------------------------------------------------------------------------
 // Random traffic
 // -----------------------------------------------------------------------------
 task automatic random_config();
@@ -1032,6 +1192,7 @@ task automatic run_test(string name);
     "regs_access":                test_regs_access();
     "reset_mid_traffic":          test_reset_mid_traffic();
     "reset_first_access":         test_reset_first_access();
+    "reset_at_pause_rise":        test_reset_at_pause_rise();
     "random_traffic":             test_random_traffic();
     default:                      shared.fail({"unknown test ", name});
   endcase

@@ -382,10 +382,8 @@ module tb_rz_lc_top;
   // ---------------------------------------------------------------------------
   // Reset and run control
   // ---------------------------------------------------------------------------
-  task automatic apply_reset(int cycles);
-    @(posedge clk);
-    rst_n <= 1'b0;
-    wait_cycles(cycles);
+  // Counts and configuration copy as the block holds them after reset
+  function automatic void reset_books();
     shared.clear_counts();
     for (int c = 0; c < N_CLASSES; c++) begin
       class_lossless[c] = 0;
@@ -394,6 +392,13 @@ module tb_rz_lc_top;
       shared.lossless_class[c] = 0;
     end
     shared_size = CELLS;
+  endfunction
+
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    reset_books();
     @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
