@@ -12,7 +12,7 @@ asynchronous engine and reconfiguration sequencer) have testbenches of their
 own. The top-level testbench drives behavioral line-card and fabric-driver
 models through the flat ports of rz_top, and the Python reference model checks
 the grant and command trace of every top-level test. Every test runs on a
-fixed seed with a readable name.
+fixed seed with a readable name, and starts with every variable at zero.
 
 In asynchronous mode the rematch monitor of the top-level testbench keeps its
 own copy of the arbitration state of section 9.1 of the interface
@@ -409,7 +409,12 @@ outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2, 2, 2 and
 queue unit testbenches also run on the RAM macro models of the Gate-Level
 Simulation notes (section 7 there) at the small build and at the large build
 (64, 8, 8 and 8192), and three top tests run on them at the small build.
-Every test runs on a fixed seed with a readable name. Section numbers in this
+Every test runs on a fixed seed with a readable name. Every run of
+lc_tests.txt and of the manager's lines of long_tests.txt starts with every
+variable of the design and the testbench at a random value, which Verilator
+draws from a seed taken from the test's seed name, so that state left out of
+a reset shows in any of these tests. The system tests start from zero, as the
+scheduler's tests do. Section numbers in this
 section refer to the Ritzville-OCS Line-Card VOQ Manager Interface
 Specification.
 

@@ -71,6 +71,7 @@ module rz_lc_tb_trace
 
   int                 fd = 0;
   logic               rst_last;
+  bit                 rst_written;
   logic               rtready_last;
   logic               resync_last;
   logic               irq_last;
@@ -84,7 +85,8 @@ module rz_lc_tb_trace
     fd = $fopen(path, "w");
     if (fd == 0) $fatal(1, "cannot open trace file %s", path);
     $fdisplay(fd, "PARAM %0d %0d %0d %0d", N_OUTPUTS, N_CLASSES, N_SOURCES, CELLS);
-    rst_last = 1'bx;
+    rst_last = 1'b0;
+    rst_written = 1'b0;
     rtready_last = 1'b0;
     resync_last = 1'b0;
     irq_last = 1'b0;
@@ -108,7 +110,8 @@ module rz_lc_tb_trace
     longint cycle;
     cycle = now() - 1;
     if (fd != 0) begin
-      if (rst_ni !== rst_last) $fdisplay(fd, "RST %0d %0d", cycle, rst_ni === 1'b1);
+      if (!rst_written || rst_ni !== rst_last)
+        $fdisplay(fd, "RST %0d %0d", cycle, rst_ni === 1'b1);
       if (rep_tready_i !== rtready_last) $fdisplay(fd, "RTREADY %0d %0d", cycle, rep_tready_i);
       if (rep_resync_i !== resync_last) $fdisplay(fd, "RESYNC %0d %0d", cycle, rep_resync_i);
       if (slot_start_i === 1'b1) $fdisplay(fd, "SLOT %0d %0d", cycle, slot_count_i);
@@ -165,6 +168,7 @@ module rz_lc_tb_trace
       // trace up to the failing cycle
       $fflush(fd);
       rst_last = rst_ni;
+      rst_written = 1'b1;
       rtready_last = rep_tready_i;
       resync_last = rep_resync_i;
     end

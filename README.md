@@ -416,6 +416,8 @@ simulation figure comes from the small build, unless the row names another.
 | Lossless drops, every source sending to one output, HEADROOM sized for the pause response (target none) | make test (lc lossless_no_drop at response delays of 2, 16 and 64 cycles) | None at each delay (HEADROOM 9, 16 and 40) |
 | One congested lossy priority group settles within one cell of ALPHA/(1 + ALPHA) of the free shared pool (pool 1,000) | make test (lc lossy_settle) | 111, 500, 667 and 889 cells at ALPHA 1/8, 1, 2 and 8, against 111.1, 500.0, 666.7 and 888.9 |
 | Every admitted cell dequeued once and in order, every address released once | make test (every lc top test, with the testbench scoreboard and the reference model's trace check) | No loss, duplicate or reorder in any test |
+| Every test of the manager from a random initial state, each variable at a value drawn from the test's seed name | make test (lc_tests.txt) and make test-long (the manager's lines) | Every listed test passes, and the known issue fails as listed |
+| Resets first sampled at the edge that closes the cycle of a pause_o rise and at each of the four edges after it, with one and with eight groups rising | make test (lc reset_at_pause_rise) | PAUSE_ASSERTIONS reads 0 in the first access after each of the 20 resets, and every counter matches the testbench |
 | System test, rz_top at N = 4 with four managers of 8 classes, 4 sources and 1,024 cells, greedy and asynchronous modes | make test (unit system_greedy, system_async) | 42,905 and 40,165 cells delivered once and in order, no scheduler error, no lossless drop |
 | System test with flushes under traffic | make test (unit system_flush) | 448 cells flushed of 451 targeted, 67 arrivals during flushes kept and delivered, 2,921 cells delivered, no scheduler error |
 | System test with one manager reset alone under traffic | make test (unit system_manager_reset) | 107 queued cells lost at the reset, their 106 counts left at the scheduler each returned as one unexpected grant, 1 release error, the other three cards unaffected, 6,146 cells delivered |
@@ -672,6 +674,37 @@ register file macro's write mask.
   sequencer's proof harness does not check the late-acknowledgment and
   timeout errors under a changing L or ACK_TIMEOUT, and only the unit
   testbench's model checks them.
+- The scheduler's simulation runs start with every variable at zero, and not
+  from a random state as the manager's runs do. In a probe run from random
+  states (Verilator's random reset, at seeds outside the test lists), the
+  assertion result_pair_nonempty of rz_greedy_matcher_checker, the only one
+  of that checker without a reset disable, failed at the first clock edge,
+  before the synchronous reset had acted, in 4 of 40 seeds of greedy_all at
+  N = 4, 6 of 40 at N = 16, 6 of 40 of the top testbench and 5 of 20 of
+  system_flush. The matcher's state is cleared at that edge. With a reset
+  disable added to that assertion on a copy, greedy_all passed all 40 seeds
+  at both sizes. The checker has not been changed. Apart from these failures,
+  every scheduler test below N = 64 gave the same log and trace from random
+  states at two seeds as from zero, except the rewrite_under_traffic tests
+  (see below). The registers without a reset in rz_async_engine, the greedy
+  lanes and matcher, the iterative matcher with its trees and selectors,
+  rz_rr_arbiter and rz_sort_lane, which are loaded under an enable, were not
+  shown to be written before they are read.
+- Three scheduler top tests fail at N = 16 with seed names other than the
+  listed ones, in a probe run outside the lists. guard_rewrite_boundary, at
+  amber_fox_r11 and amber_fox_r2026, stops with "first grant after the
+  resend in cycle -1, expected 2811 with L = 2 in the boundary cycle". Its
+  cause was not found, and at the listed seed the check rests on a single
+  grant. reset_mid_traffic, at amber_fox_r2026, puts its second reset in the
+  grant cycle of a slot. The design gives no grant while rst_ni is low, and
+  the reference model still expects the slot's grants, because its serve
+  step does not look for a reset in the grant cycle, so the model is at fault
+  there. async_cap_lowered, at cobalt_heron_r2026, draws caps that never let
+  a lock run on after a rewrite, and its own check that one does fails. In
+  the last two the design matched the reference model up to the stop.
+  rewrite_under_traffic_greedy, _iter and _async draw the order of their
+  register writes from the simulator's generator and not from the seed name,
+  so their stimulus also depends on Verilator's seed.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
