@@ -165,41 +165,25 @@ processor seconds. The runner's wall-clock limits of 90 minutes per run, per
 mutant row and per equivalence run only catch a hung simulator, far above the
 longest measured run. The testbench's cycle watchdog is the limit of a test.
 
-A clean clone of commit 0f60822 with an empty HOME passed every one of its
-40 parts under eight job slots in 22 minutes (1,299 s), using 9,887
-processor seconds (user and system time of the whole `.ci/run`, measured
-with /usr/bin/time). A run that keeps two cores busy, as the two-slot run
-of commit f4e5e0d did (97 % of both), would take about 85 minutes at the
-same speed per core. No two-slot run of this tree was made. The later
-commits change only documents and the wall-time limit of reach.seq. The
-longest parts in processor seconds are listed in the following table.
+A clean clone of commit fa03576 with an empty HOME, run on two cores
+(`taskset -c 0,1`, so `.ci/run` chose two job slots), passed every one of its
+40 parts in 65 minutes (3,892 s), using 7,710 processor seconds (user and
+system time of the whole `.ci/run`, measured with /usr/bin/time). For its
+first 25 minutes the other six cores of the machine ran a second clean clone
+under six slots, which passed every part in 1,480 s using 8,583 processor
+seconds. The commit after fa03576 changes only this file. The two-slot run
+is processor-bound, so slower cores shrink its margin to the limit of 120
+minutes in proportion. The longest parts of the two-slot run are listed in
+the following table.
 
 | Part | Processor seconds | Wall seconds |
 |---|---|---|
-| Proof runs (formal-proofs), the longest lc_top.report_turnover (373 s of wall time), reach.seq (207 s) and reach.regs (141 s) | 1,692 | 688 |
-| N = 64 top testbench build | 1,534 | 825 |
-| mutant-equivalence | 356 | 113 |
-| Target runs at N = 64 (five, one process each) | about 1,244 | 1,244 |
-| Verilator lint of the N = 64 build with checkers | 224 | 272 |
-| Verilator lint of the N = 64 build | 179 | 228 |
-
-The two-slot run of commit f4e5e0d passed in 105 minutes (6,319 s) using
-about 12,300 processor seconds, with a layout on the other six cores of its
-machine. Since then the lint passes and the file groups have taken off
-processor time in the parts that they change, as listed in the following
-table, where each figure comes from one run of the part on a shared machine.
-
-| Part | Before | After |
-|---|---|---|
-| lint-verilator-large | 375 | 171 |
-| lint-verilator-large-checkers | 396 | 244 |
-| build-tb_rz_top_n16_cov | 319 | 248 |
-| build-tb_rz_system_n4_cov | 326 | 226 |
-
-Every Verilator lint part gave the same output as before. The grouped builds
-compile the same generated files as before, and the six system tests and
-five of the N = 16 top tests gave the same logs, traces and coverage data on
-both builds, apart from Verilator's closing time lines.
+| Proof runs (formal-proofs) | 1,318 | 1,556 |
+| N = 64 top testbench build | 1,299 | 1,138 |
+| Target runs at N = 64 (five, one process each) | about 1,020 | 1,020 |
+| mutant-equivalence | 287 | 222 |
+| Verilator lint of the N = 64 build with checkers | 162 | 166 |
+| Verilator lint of the N = 64 build | 131 | 131 |
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -249,7 +233,7 @@ listed in the following table.
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock from its flip-flops and data inputs, the least margin +351.2 ps (rz_voq_state, from inputs). From rst_ni, against an estimate of the buffered reset net, rz_voq_state misses by 549.1 ps into flip-flops and 287.0 ps to outputs, and every other unit meets the clock, the least margin +138.8 ps (rz_weight_sorter, into flip-flops). See the tables below |
-| CI | .ci/run | Eight job slots, clean clone of commit 0f60822 with an empty HOME: every one of 40 parts passed in 22 minutes (1,299 s), using 9,887 processor seconds, about 85 minutes on two fully used cores of the same speed. The last two-slot run (taskset -c 0,1), of commit f4e5e0d, passed in 105 minutes (6,319 s) using about 12,300 processor seconds. No two-slot run of this tree was made |
+| CI | .ci/run | Two job slots on two cores (taskset -c 0,1), clean clone of commit fa03576 with an empty HOME: every one of 40 parts passed in 65 minutes (3,892 s), using 7,710 processor seconds. Six slots on six cores: 40 of 40 in 1,480 s, 8,583 processor seconds |
 
 ## Timing at N = 64
 
@@ -424,7 +408,7 @@ simulation figure comes from the small build, unless the row names another.
 | System test with fabric acknowledgments 2 to 9 slots late | make test (unit system_ack_stall, system_ack_stall_async) | 8,789 and 8,146 cells delivered once and in order, 38 and 46 late acknowledgments counted, no other scheduler error |
 | Formal at the formal build (2 outputs, 2 classes, 2 sources, 8 cells) | make formal (lc_top runs) | Address conservation, one state per address, FIFO order per queue, the group counts and pause_o with headroom proved by k-induction. Every address allocated, dequeued and released twice is reached in 42 cycles (cover lc_top.turnover). The count bound of section 7.5 is proved by k-induction (lc_top.report_turnover, 18 cycles) |
 | Large build in simulation (64 outputs, 8 classes, 8 sources, 8,192 cells) | make test-long (lc random_traffic amber_fox, cobalt_heron and granite_ridge, reset_mid_traffic, lossless_no_drop at delays 2, 16 and 64, throughput, report_bound) | Every run passes the reference model's trace check, also on the present rz_lc_buffer. Enqueues and one-queue dequeues 1.0000 of one every second cycle, worst grant to descriptor 5 cycles, worst count report 12 cycles against 136 in report_bound, no lossless drop at response delays of 2, 16 and 64 (HEADROOM 9, 16 and 40). In the run before the change of the buffer's ownership writes, up to 7,739 cells were queued in lossless_no_drop, and random traffic reached 8,180 cells queued with flushes and released addresses reused |
-| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 27 cover points | make coverage (coverage-lc) | Lines 96.9 % (216 of 223 Verilator points), branches 96.3 % (285 of 296), 27 of 27 cover points hit, with no exclusion |
+| Coverage of the manager's RTL, lines and branches (target 90 % each) and its 27 cover points | make coverage (coverage-lc) | Lines 96.9 % (216 of 223 Verilator points), branches 97.0 % (287 of 296), 27 of 27 cover points hit, with no exclusion |
 | Large build elaboration of the manager | make elab-large (elab-lc-large) | No latch, combinational loop, undriven or multiply driven net, 27 s and 0.4 GB peak |
 | Gate-level run of the layout build's synthesized netlist (28,556 cells with three macros), with the macro models under the register file's mask assumption given in the known issues | make gate-lc | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. same_queue_append_dequeue passes the reference model's trace check on the netlist in Verilator, with the same trace as the RTL. The routed netlist has not been simulated |
 
@@ -569,11 +553,6 @@ register file macro's write mask.
   unit (design review D15). They are timed only in the N = 4 layout, and no
   multicycle exception is taken for them. Hold is not checked after
   synthesis.
-- CI on two cores was last measured on commit f4e5e0d (105 minutes, under
-  the limit of 120). The present tree used 9,887 processor seconds in an
-  eight-slot run, about 85 minutes on two fully used cores of that machine's
-  speed, and no two-slot run of it was made. The run is processor-bound, so a
-  slower machine shrinks the margin in proportion.
 - Line-card manager: make pnr-lc of the layout build misses on the present
   RTL, by 19.7 ps of setup at WC and 4.0 ps of hold at BC, with every net
   routed and no DRC violation. It is the second layout attempt. The first,
