@@ -1014,27 +1014,14 @@ task automatic read_first_access(logic [APB_ADDR_W-1:0] addr, output logic [31:0
   penable <= 1'b0;
 endtask
 
+// The counters that no book follows are 0 after reset as well
 task automatic expect_counters_after_reset();
-  longint drops;
-  drops = 0;
-  foreach (shared.dropped_by_reason[r]) drops += shared.dropped_by_reason[r];
-  expect_counter(CNT_ENQUEUED, shared.admitted, "ENQUEUED after reset");
-  expect_counter(CNT_DROPPED, drops, "DROPPED after reset");
-  expect_counter(CNT_LOSSLESS_DROPS, shared.lossless_drops, "LOSSLESS_DROPS after reset");
-  expect_counter(CNT_DEQUEUED, shared.dequeued, "DEQUEUED after reset");
-  expect_counter(CNT_FLUSHED, shared.flushed, "FLUSHED after reset");
+  check_counter_books(" after reset");
   expect_counter(CNT_STALE_GRANTS, 0, "STALE_GRANTS after reset");
   expect_counter(CNT_UNEXPECTED_GRANTS, 0, "UNEXPECTED_GRANTS after reset");
   expect_counter(CNT_GRANT_OVERFLOWS, 0, "GRANT_OVERFLOWS after reset");
-  expect_counter(CNT_RELEASE_ERRORS, shared.release_errors, "RELEASE_ERRORS after reset");
-  expect_counter(CNT_PAUSE_ASSERTIONS, shared.pause_rises, "PAUSE_ASSERTIONS after reset");
   expect_counter(CNT_CFG_ERRORS, 0, "CFG_ERRORS after reset");
-  for (int c = 0; c < N_CLASSES; c++)
-    expect_reg(class_drop_addr(c), shared.dropped_by_class[c], $sformatf(
-               "class %0d drops after reset", c));
   expect_reg(LC_REG_ERR_STATUS, 0, "ERR_STATUS after reset");
-  expect_reg(LC_REG_FREE_CELLS, CELLS, "FREE_CELLS after reset");
-  expect_reg(LC_REG_SHARED_USED, 0, "SHARED_USED after reset");
 endtask
 
 // The rise shows in cycle t and is seen at its falling edge. The reset is

@@ -504,22 +504,28 @@ module tb_rz_lc_top;
   // ---------------------------------------------------------------------------
   // End of test: books, counters and free cells
   // ---------------------------------------------------------------------------
-  task automatic check_counters();
+  // Counters that the books follow, and the empty buffer
+  task automatic check_counter_books(string when);
     longint drops;
-    logic [31:0] data;
     drops = 0;
     foreach (shared.dropped_by_reason[r]) drops += shared.dropped_by_reason[r];
-    expect_reg(counter_addr(CNT_ENQUEUED), shared.admitted, "ENQUEUED");
-    expect_reg(counter_addr(CNT_DROPPED), drops, "DROPPED");
-    expect_reg(counter_addr(CNT_DEQUEUED), shared.dequeued, "DEQUEUED");
-    expect_reg(counter_addr(CNT_FLUSHED), shared.flushed, "FLUSHED");
-    expect_reg(counter_addr(CNT_RELEASE_ERRORS), shared.release_errors, "RELEASE_ERRORS");
-    expect_reg(counter_addr(CNT_PAUSE_ASSERTIONS), shared.pause_rises, "PAUSE_ASSERTIONS");
-    expect_reg(counter_addr(CNT_LOSSLESS_DROPS), shared.lossless_drops, "LOSSLESS_DROPS");
+    expect_reg(counter_addr(CNT_ENQUEUED), shared.admitted, {"ENQUEUED", when});
+    expect_reg(counter_addr(CNT_DROPPED), drops, {"DROPPED", when});
+    expect_reg(counter_addr(CNT_DEQUEUED), shared.dequeued, {"DEQUEUED", when});
+    expect_reg(counter_addr(CNT_FLUSHED), shared.flushed, {"FLUSHED", when});
+    expect_reg(counter_addr(CNT_RELEASE_ERRORS), shared.release_errors, {"RELEASE_ERRORS", when});
+    expect_reg(counter_addr(CNT_PAUSE_ASSERTIONS), shared.pause_rises, {"PAUSE_ASSERTIONS", when});
+    expect_reg(counter_addr(CNT_LOSSLESS_DROPS), shared.lossless_drops, {"LOSSLESS_DROPS", when});
     for (int c = 0; c < N_CLASSES; c++)
-      expect_reg(class_drop_addr(c), shared.dropped_by_class[c], $sformatf("class %0d drops", c));
-    expect_reg(LC_REG_FREE_CELLS, CELLS, "FREE_CELLS");
-    expect_reg(LC_REG_SHARED_USED, 0, "SHARED_USED");
+      expect_reg(class_drop_addr(c), shared.dropped_by_class[c], $sformatf(
+                 "class %0d drops%s", c, when));
+    expect_reg(LC_REG_FREE_CELLS, CELLS, {"FREE_CELLS", when});
+    expect_reg(LC_REG_SHARED_USED, 0, {"SHARED_USED", when});
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] data;
+    check_counter_books("");
     for (int q = 0; q < N_QUEUES; q += 7) begin
       write_reg(LC_REG_QUEUE_INDEX, 32'(q));
       expect_reg(LC_REG_QUEUE_LENGTH, 0, $sformatf("QUEUE_LENGTH of queue %0d", q));
