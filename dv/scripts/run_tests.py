@@ -98,11 +98,9 @@ LC_TRACE_CHECK = "dv/model/check_lc_trace.py"
 # scheduler's runs start from zero, because one assertion of its greedy
 # matcher's checker samples before the first reset edge (README, known
 # issues).
-RANDOM_START_FLAGS = ["+verilator+rand+reset+2"]
-
-
-def random_start_seed(seed_name):
-    return zlib.crc32(seed_name.encode()) % 0x7FFFFFFF + 1
+def random_start_args(seed_name):
+    seed = zlib.crc32(seed_name.encode()) % 0x7FFFFFFF + 1
+    return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
 
 
 # Guard against a hung simulator only, far above the longest run on a loaded
@@ -345,7 +343,7 @@ def run(test, build_root, coverage):
             os.remove(stale)
     cmd = [binary, f"+SEED={test.seed}", *test.plusargs]
     if test.kind == "lc":
-        cmd += [*RANDOM_START_FLAGS, f"+verilator+seed+{random_start_seed(test.seed)}"]
+        cmd += random_start_args(test.seed)
     if covered:
         cmd.append(f"+verilator+coverage+file+{coverage_path}")
     if not any(arg.startswith("+TEST=") for arg in test.plusargs):
