@@ -172,8 +172,8 @@ system time of the whole `.ci/run`, measured with /usr/bin/time). For its
 first 25 minutes the other six cores of the machine ran a second clean clone
 under six slots, which passed every part in 1,480 s using 8,583 processor
 seconds. The later commits change only this file, two testbench helpers
-and the runner's random-start arguments. The two-slot run
-is processor-bound, so slower cores shrink its margin to the limit of 120
+and the runner's random-start arguments. The two-slot run is
+processor-bound, so slower cores shrink its margin to the limit of 120
 minutes in proportion. The longest parts of the two-slot run are listed in
 the following table.
 
