@@ -210,7 +210,7 @@ module rz_greedy_matcher_checker
   // ---------------------------------------------------------------------------
   for (genvar i = 0; i < N_PORTS; i++) begin : g_pair_key
     result_pair_nonempty :
-    assert property (valid_i && match_valid_i[i]
+    assert property (disable iff (!rst_ni) valid_i && match_valid_i[i]
                      |-> entry_key_i[i][rank_i[i][match_output_i[i]]].nonempty);
   end
 
