@@ -12,7 +12,12 @@ asynchronous engine and reconfiguration sequencer) have testbenches of their
 own. The top-level testbench drives behavioral line-card and fabric-driver
 models through the flat ports of rz_top, and the Python reference model checks
 the grant and command trace of every top-level test. Every test runs on a
-fixed seed with a readable name, and starts with every variable at zero.
+fixed seed with a readable name, and starts with every variable of the
+design and the testbench at a random value, which Verilator draws from a seed
+taken from the seed name. State left out of a reset therefore shows in any
+test, and so does an assertion that judges the design before the first reset
+edge has acted. This holds for the line-card manager's tests of section 6 as
+well.
 
 In asynchronous mode the rematch monitor of the top-level testbench keeps its
 own copy of the arbitration state of section 9.1 of the interface
@@ -82,6 +87,13 @@ only at N = 64, which is not instrumented (section 4.1).
    * - Greedy frame matching with masking
      - Unit greedy_all; top greedy_basic, greedy_age
      - c_greedy_full_matching, c_greedy_busy_masked
+   * - No checker assertion before the first reset edge has acted. At seed
+       quiet_river the random initial state presents a matching whose pair
+       names an empty entry at that edge, which fails result_pair_nonempty
+       of rz_greedy_matcher_checker unless it is disabled in reset
+     - Unit greedy_all at N = 4 (seed quiet_river); every test from its
+       random initial state
+     - None
    * - Iterative frame matching with LFSR tie-break
      - Unit iter_all; top iter_basic
      - c_iter_full_matching, c_iter_busy_masked
@@ -409,14 +421,9 @@ outputs, 8 classes, 4 sources, 1024 cells) or the formal build (2, 2, 2 and
 queue unit testbenches also run on the RAM macro models of the Gate-Level
 Simulation notes (section 7 there) at the small build and at the large build
 (64, 8, 8 and 8192), and three top tests run on them at the small build.
-Every test runs on a fixed seed with a readable name. Every run of
-lc_tests.txt and of the manager's lines of long_tests.txt starts with every
-variable of the design and the testbench at a random value, which Verilator
-draws from a seed taken from the test's seed name, so that state left out of
-a reset shows in any of these tests. The system tests start from zero, as the
-scheduler's tests do. Section numbers in this
-section refer to the Ritzville-OCS Line-Card VOQ Manager Interface
-Specification.
+Every test runs on a fixed seed with a readable name and from a random
+initial state (section 1). Section numbers in this section refer to the
+Ritzville-OCS Line-Card VOQ Manager Interface Specification.
 
 The unit testbenches drive rz_lc_queue, rz_lc_report, rz_lc_admit,
 rz_lc_buffer and rz_lc_regs through their interfaces and compare each with a

@@ -11,7 +11,7 @@
 Unit and top tests are scheduler tests, built from its file lists with
 -GN_PORTS. An lc test is a line-card manager test, built from
 rtl/rz_lc_<build>.f (small, large, formal or layout), whose -G lines set the
-testbench's parameters. An lc test starts from random values in every
+testbench's parameters. Every test starts from random values in every
 variable, drawn from its seed name. A test passes when the simulator exits 0
 and prints 'TEST PASSED'. A top test must also pass the reference model's
 trace check, and an lc test of tb_rz_lc_top the manager's trace check. A test
@@ -91,13 +91,10 @@ TOP_TB_F = "dv/tb/files.f"
 LC_BUILDS = ("small", "large", "formal", "layout")
 LC_TRACE_TB = "tb_rz_lc_top"
 LC_TRACE_CHECK = "dv/model/check_lc_trace.py"
-# A line-card manager run starts with every variable, the design's registers
-# included, at a random value, so that state left out of its reset shows in
-# every test. Verilator draws these values at start-up from its own seed,
-# which is taken from the test's seed name to keep each run repeatable. The
-# scheduler's runs start from zero, because one assertion of its greedy
-# matcher's checker samples before the first reset edge (README, known
-# issues).
+# Every run starts with every variable, the design's registers included, at a
+# random value, so that state left out of a reset shows in every test.
+# Verilator draws these values at start-up from its own seed, which is taken
+# from the test's seed name to keep each run repeatable.
 def random_start_args(seed_name):
     seed = zlib.crc32(seed_name.encode()) % 0x7FFFFFFF + 1
     return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
@@ -342,8 +339,7 @@ def run(test, build_root, coverage):
         if os.path.exists(stale):
             os.remove(stale)
     cmd = [binary, f"+SEED={test.seed}", *test.plusargs]
-    if test.kind == "lc":
-        cmd += random_start_args(test.seed)
+    cmd += random_start_args(test.seed)
     if covered:
         cmd.append(f"+verilator+coverage+file+{coverage_path}")
     if not any(arg.startswith("+TEST=") for arg in test.plusargs):

@@ -171,8 +171,10 @@ A clean clone of commit fa03576 with an empty HOME, run on two cores
 system time of the whole `.ci/run`, measured with /usr/bin/time). For its
 first 25 minutes the other six cores of the machine ran a second clean clone
 under six slots, which passed every part in 1,480 s using 8,583 processor
-seconds. The later commits change only this file, two testbench helpers
-and the runner's random-start arguments. The two-slot run is
+seconds. The later commits change this file, two testbench helpers, the
+runner's random-start arguments (every test now starts from a random state),
+the reset disable of one checker assertion and one test line. The two-slot
+run is
 processor-bound, so slower cores shrink its margin to the limit of 120
 minutes in proportion. The longest parts of the two-slot run are listed in
 the following table.
@@ -227,6 +229,7 @@ listed in the following table.
 | Asynchronous round decision after the slot boundary | make test / make test-long (unit async_all) | B + 8 in every round (target 8 cycles), 1,029 rounds at N = 64 |
 | Asynchronous mean delay, N = 16, L = 10, load 0.9 | make test (top async_mean_delay, polling.py) | Measured 1,910 slots over 359,976 granted cells. The polling formula of *Frame-based Matching Algorithms for Optical Switches*, Section III.B, gives 2,395 slots |
 | Greedy weight over maximum weight (SciPy linear_sum_assignment) | make test (check_half_max.py) | Lowest 0.80 on the decided snapshots of the greedy traces, 0.607 on 300 random snapshots (target at least 0.5) |
+| Every test of the scheduler from a random initial state, each variable at a value drawn from the test's seed name | make test (unit_tests.txt, top_tests.txt) and make test-long (the scheduler's lines) | Every listed test passes, and the known issue fails as listed |
 | Formal properties of the scheduler at N = 4 | make formal | Every one of the scheduler's 27 runs passed, the proofs by k-induction. The engine's harness lets SERVICE_CAP and THRESHOLD change at slot boundaries, and the sequencer's lets SLOT_LEN, K, L, m and ACK_TIMEOUT change at frame boundaries and while disabled, as section 11.2 applies them. The manager's six runs are given in its own table |
 | Mutant 14 (waived as equivalent) | make mutant-proofs | Equivalent at N = 4, proved by k-induction at depth 2 with a SymbiYosys miter from reset. eqy proves 1,273 of 1,365 partitions and leaves the 92 list-register partitions unknown, so it does not decide the row alone |
 | Mutants | make mutants | 29 of the scheduler's 30 rows killed, and row 14 waived and proved equivalent. Every one of the line-card manager's 30 rows (31 to 36, 38 and 40 to 62) killed and in CI. Rows 37 and 39 left the table when the ownership flip-flops that they named were replaced by the register file, and rows 61 and 62 were drawn in their place, both from the ownership logic of rz_lc_buffer. rz_lc_regfile has no row |
@@ -654,22 +657,17 @@ register file macro's write mask.
   sequencer's proof harness does not check the late-acknowledgment and
   timeout errors under a changing L or ACK_TIMEOUT, and only the unit
   testbench's model checks them.
-- The scheduler's simulation runs start with every variable at zero, and not
-  from a random state as the manager's runs do. In a probe run from random
-  states (Verilator's random reset, at seeds outside the test lists), the
-  assertion result_pair_nonempty of rz_greedy_matcher_checker, the only one
-  of that checker without a reset disable, failed at the first clock edge,
-  before the synchronous reset had acted, in 4 of 40 seeds of greedy_all at
-  N = 4, 6 of 40 at N = 16, 6 of 40 of the top testbench and 5 of 20 of
-  system_flush. The matcher's state is cleared at that edge. With a reset
-  disable added to that assertion on a copy, greedy_all passed all 40 seeds
-  at both sizes. The checker has not been changed. Apart from these failures,
-  every scheduler test below N = 64 gave the same log and trace from random
-  states at two seeds as from zero, except the rewrite_under_traffic tests
-  (see below). The registers without a reset in rz_async_engine, the greedy
-  lanes and matcher, the iterative matcher with its trees and selectors,
-  rz_rr_arbiter and rz_sort_lane, which are loaded under an enable, were not
-  shown to be written before they are read.
+- The registers without a reset in rz_async_engine, the greedy lanes and
+  matcher, the iterative matcher with its trees and selectors, rz_rr_arbiter
+  and rz_sort_lane are loaded under an enable, and they are not shown to be
+  written before they are read. Every test starts from a random state drawn
+  from its seed name. In a probe outside the lists with the same seed names,
+  every unit test line passed from ten further Verilator seeds and every top
+  test line below N = 64 from three, apart from the known issue
+  reenable_in_disabled_slot_async, which failed as listed. Each line gave the
+  same log and trace at every seed, except the rewrite_under_traffic runs,
+  whose stimulus changes with that seed (see below). No N = 64 line was run
+  from further seeds.
 - Three scheduler top tests fail at N = 16 with seed names other than the
   listed ones, in a probe run outside the lists. guard_rewrite_boundary, at
   amber_fox_r11 and amber_fox_r2026, stops with "first grant after the
@@ -683,8 +681,10 @@ register file macro's write mask.
   a lock run on after a rewrite, and its own check that one does fails. In
   the last two the design matched the reference model up to the stop.
   rewrite_under_traffic_greedy, _iter and _async draw the order of their
-  register writes from the simulator's generator and not from the seed name,
-  so their stimulus also depends on Verilator's seed.
+  register writes from the simulator's generator and not from the
+  testbench's own generator, so their stimulus also changes with the
+  Verilator seed that the runner derives from the seed name, and with the
+  Verilator version.
 - The iterative-mode wait bound at N = 64 and K = 200 exceeds SAT_AGE, so no
   bound is claimed there (interface specification, section 14.2).
 - The flag deadline (interface specification, section 5.4) is proved only at
