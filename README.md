@@ -165,28 +165,26 @@ processor seconds. The runner's wall-clock limits of 90 minutes per run, per
 mutant row and per equivalence run only catch a hung simulator, far above the
 longest measured run. The testbench's cycle watchdog is the limit of a test.
 
-A clean clone of commit fa03576 with an empty HOME, run on two cores
+A clean clone of commit 2a7f698 with an empty HOME, run on two cores
 (`taskset -c 0,1`, so `.ci/run` chose two job slots), passed every one of its
-40 parts in 65 minutes (3,892 s), using 7,710 processor seconds (user and
-system time of the whole `.ci/run`, measured with /usr/bin/time). For its
-first 25 minutes the other six cores of the machine ran a second clean clone
-under six slots, which passed every part in 1,480 s using 8,583 processor
-seconds. The later commits change this file, two testbench helpers, the
-runner's random-start arguments (every test now starts from a random state),
-the reset disable of one checker assertion and one test line. The two-slot
-run is
+40 parts in 42 minutes (2,522 s), using 5,003 processor seconds (user and
+system time of the whole `.ci/run`, measured with /usr/bin/time). From its
+second to its seventeenth minute the other six cores of the machine ran a
+second clean clone under six slots, which passed every part in 911 s using 5,328 processor
+seconds. Later commits change only this file. The two-slot run is
 processor-bound, so slower cores shrink its margin to the limit of 120
-minutes in proportion. The longest parts of the two-slot run are listed in
-the following table.
+minutes in proportion. A two-slot run of an earlier tree on another machine
+took 65 minutes and 7,710 processor seconds. The longest
+parts of the two-slot run are listed in the following table.
 
 | Part | Processor seconds | Wall seconds |
 |---|---|---|
-| Proof runs (formal-proofs) | 1,318 | 1,556 |
-| N = 64 top testbench build | 1,299 | 1,138 |
-| Target runs at N = 64 (five, one process each) | about 1,020 | 1,020 |
-| mutant-equivalence | 287 | 222 |
-| Verilator lint of the N = 64 build with checkers | 162 | 166 |
-| Verilator lint of the N = 64 build | 131 | 131 |
+| N = 64 top testbench build | 802 | 705 |
+| Proof runs (formal-proofs) | 779 | 927 |
+| Target runs at N = 64 (five, one process each) | about 590 | 588 |
+| mutant-equivalence | 203 | 158 |
+| Verilator lint of the N = 64 build with checkers | 125 | 127 |
+| Verilator lint of the N = 64 build | 107 | 107 |
 
 Synthesis merges the N instances of each per-port module (rz_voq_row,
 rz_sort_lane, rz_greedy_lane, rz_iter_select with its rz_iter_tree, and
@@ -237,7 +235,7 @@ listed in the following table.
 | Gate-level run of the N = 4 netlist of make pnr | make gate | From unknown state in Icarus, every control output known after a reset of 1 and of 8 cycles, with zero and with unknown idle data. greedy_basic in Verilator on the netlist passes the reference model's trace check |
 | Large build elaboration, N = 64 | make elab-large | No latch, combinational loop, undriven or multiply driven net, in 1,214 s at a peak of 16.1 GB |
 | Large build synthesis, N = 64, unit by unit, setup slack at the slow corner after synthesis (target 0 ps at 2,350 ps) | make synth-units | Every unit meets the clock from its flip-flops and data inputs, the least margin +351.2 ps (rz_voq_state, from inputs). From rst_ni, against an estimate of the buffered reset net, rz_voq_state misses by 549.1 ps into flip-flops and 287.0 ps to outputs, and every other unit meets the clock, the least margin +138.8 ps (rz_weight_sorter, into flip-flops). See the tables below |
-| CI | .ci/run | Two job slots on two cores (taskset -c 0,1), clean clone of commit fa03576 with an empty HOME: every one of 40 parts passed in 65 minutes (3,892 s), using 7,710 processor seconds. Six slots on six cores: 40 of 40 in 1,480 s, 8,583 processor seconds |
+| CI | .ci/run | Two job slots on two cores (taskset -c 0,1), clean clone of commit 2a7f698 with an empty HOME: every one of 40 parts passed in 42 minutes (2,522 s), using 5,003 processor seconds. Six slots on six cores: 40 of 40 in 911 s, 5,328 processor seconds |
 
 ## Timing at N = 64
 
