@@ -170,12 +170,12 @@ A clean clone of commit 2a7f698 with an empty HOME, run on two cores
 40 parts in 42 minutes (2,522 s), using 5,003 processor seconds (user and
 system time of the whole `.ci/run`, measured with /usr/bin/time). From its
 second to its seventeenth minute the other six cores of the machine ran a
-second clean clone under six slots, which passed every part in 911 s using 5,328 processor
-seconds. Later commits change only this file. The two-slot run is
-processor-bound, so slower cores shrink its margin to the limit of 120
-minutes in proportion. A two-slot run of an earlier tree on another machine
-took 65 minutes and 7,710 processor seconds. The longest
-parts of the two-slot run are listed in the following table.
+second clean clone under six slots, which passed every part in 911 s using
+5,328 processor seconds. Later commits change only this file. The two-slot
+run is processor-bound, so slower cores shrink its margin to the limit of
+120 minutes in proportion. A two-slot run of an earlier tree on another
+machine took 65 minutes and 7,710 processor seconds. The longest parts of
+the two-slot run are listed in the following table.
 
 | Part | Processor seconds | Wall seconds |
 |---|---|---|
